@@ -1,0 +1,131 @@
+Checker bank (``sp_checker_bank``)
+==================================
+
+The bank instantiates one module per checker. Every checker is evaluated every E cycle on
+the tap record; each reports a raw fault bit, and the bank ANDs it with its enable bit
+``fault_en`` of the active configuration. The gated vector is the **fault vector** of the
+cycle: it goes, in the same E cycle, to the trigger comparators and the trace record.
+A disabled checker keeps tracking state (so enabling it later does not cause false faults),
+it only stops reporting.
+
+======= ===================== ===============================================================
+bit     fault                 rule
+======= ===================== ===============================================================
+0       ``REQ_UNSTABLE``      a request pending in cycle N-1 is not presented in N with
+                              ``req`` high and ``we``, ``addr``, ``id`` unchanged, and
+                              ``wdata`` unchanged if it is a write
+1       ``ORPHAN_RSP``        a response whose id is not outstanding at the start of the cycle
+2       ``ID_REUSE``          a read granted with an id that stays outstanding through the
+                              cycle (a response retiring the id in the same cycle frees it
+                              first)
+3       ``GNT_TIMEOUT``       a request still ungranted when its wait reaches the
+                              grant-latency limit L
+4       ``RAW_MISMATCH``      a read's response data differs from the data it was expected
+                              to return
+5       ``OUTSTANDING_OVF``   a read granted while OUTSTANDING reads stay outstanding through
+                              the cycle
+======= ===================== ===============================================================
+
+Request-stable checker (``sp_chk_req_stable``)
+----------------------------------------------
+
+It keeps the last pending request (``req && !gnt``): a pending flag (reset 0) and ``we``,
+``addr``, ``wdata``, ``id`` (not reset). In cycle N with the flag set, the fault is
+``!req || we != we_prev || addr != addr_prev || id != id_prev || (we_prev && wdata !=
+wdata_prev)``. After the check the flag and fields follow cycle N: a changed request that is
+again ungranted becomes the new pending request. Write data changing under an ungranted read
+is legal; under an ungranted write it is a fault.
+
+Grant-latency checker (``sp_chk_gnt_lat``)
+------------------------------------------
+
+The wait count W is the number of consecutive cycles up to and including the current one
+with ``req`` high and ``gnt`` low. It returns to 0 in a cycle without ``req`` and after a
+grant. The checker does not look at the request's fields: a request that changes while
+waiting is the request-stable checker's business.
+
+The fault is raised in the cycle where ``req && !gnt`` and W reaches L, **once**: W equals L
+exactly then, and the count saturates above L, so the cycles after it raise nothing more.
+Consequences, with the request first presented in cycle 0:
+
+* granted in cycle L-1 (L-1 ungranted cycles): no fault;
+* granted in cycle L or later: one fault, in cycle L-1 (the L-th ungranted cycle);
+* L = 1: any request not granted in its first cycle faults in that cycle.
+
+The flag "the next ungranted cycle is the L-th" is precomputed from the next wait count
+and the next configuration's L, so the E-stage fault is ``req && !gnt && flag``. If a
+commit lands while a request waits and the new L is not above the current W, that request
+raises no fault.
+
+Outstanding-read table and ordering checker (``sp_chk_order``)
+--------------------------------------------------------------
+
+One table of OUTSTANDING entries, tagged by id, serves ``ORPHAN_RSP``, ``ID_REUSE``,
+``OUTSTANDING_OVF`` and ``RAW_MISMATCH``. An entry holds: valid (reset 0), id tag, "has
+expectation" and the expected data word. No two valid entries have the same tag.
+
+Write history. The address and data of the last WR_TRACK granted writes, in age order (valid
+bits reset to 0). A granted write enters the history at the end of its E cycle, pushing out
+the oldest. With ``raw_win_only`` set only writes with ``win_req`` enter. A read granted in
+the cycle right after a write's grant already sees that write.
+
+Per E cycle, for the tapped response (if ``rvalid``) and the tapped granted read (if
+``req && gnt && !we``), with the table as it stood at the start of the cycle:
+
+1. **Response.** The response id is compared with every valid entry's tag (one-hot hit).
+   No hit: ``ORPHAN_RSP``. Hit: the entry retires at the end of the cycle; if it has an
+   expectation, ``RAW_MISMATCH`` is raised when the tapped ``rdata`` differs from it. The
+   data is compared with every entry's expectation in parallel and the one-hot hit selects
+   the result.
+2. **Grant of a read.** The history is searched: WR_TRACK parallel address compares and a
+   newest-first priority select. A hit gives the expected word (the data of the newest
+   granted write to that address still in the history); no hit means no expectation and the
+   read is not checked.
+
+   * If the id hits a valid entry that does not retire in this cycle: ``ID_REUSE``. The new
+     read overwrites that entry (its expectation replaces the old one).
+   * Otherwise, if no entry is free (free = not valid, or retiring in this cycle):
+     ``OUTSTANDING_OVF``; the read is not tracked.
+   * Otherwise the read takes the lowest-numbered free entry.
+   * ``OUTSTANDING_OVF`` is also raised together with ``ID_REUSE`` when the table holds
+     OUTSTANDING entries that do not retire in this cycle.
+
+Corner cases, cycle-exact:
+
+====================================================== ======================================
+case                                                   outcome
+====================================================== ======================================
+id reused in the response's own cycle                  legal: the response frees it first
+id reused the cycle after the response                 legal
+response in its own read's grant cycle                 ``ORPHAN_RSP``; the read becomes
+                                                       outstanding and its later response is
+                                                       checked normally
+read with several matching writes in the history       the newest one's data is expected
+read whose matching write has left the history         no expectation, no check
+write to the read's address granted after the read     the expectation is not changed: old
+and before its response                                data passes, new data is
+                                                       ``RAW_MISMATCH``
+read granted the cycle after its write                 the write is in the history and checked
+``wdata`` changes under an ungranted read              legal
+``wdata`` changes under an ungranted write             ``REQ_UNSTABLE``
+grant after L-1 ungranted cycles                       no ``GNT_TIMEOUT``
+grant after L ungranted cycles                         one ``GNT_TIMEOUT``, at the L-th
+                                                       ungranted cycle
+reset in operation                                     table and history cleared: responses of
+                                                       reads from before the reset are
+                                                       ``ORPHAN_RSP``
+====================================================== ======================================
+
+Status kept by the bank
+-----------------------
+
+* **Sticky bits**, one per fault, set by an enabled fault, cleared by writing one to its bit
+  of ``REG_FAULT_STICKY`` or by the CLEAR command. A fault in the same cycle as the clear
+  sets the bit again (the event is never lost).
+* **Event counters**, one per fault, 16 bits, saturating at 0xFFFF, counting cycles in which
+  the enabled fault is raised; cleared by CLEAR.
+* **First-fault record**: valid, the fault vector, the timestamp, the tapped request id, the
+  tapped response id and the tapped address of the first cycle with any enabled fault since
+  reset or the last CLEAR. A CLEAR in the same cycle as a fault keeps that fault's cycle as
+  the new first.
+* ``fault_o`` is a flop: the OR of (sticky bits after this cycle's update) AND ``fault_en``.

@@ -1,0 +1,153 @@
+Unit interfaces
+===============
+
+Every unit takes ``clk_i`` and ``rst_ni`` (omitted below, except for the combinational
+``sp_trig_cmp``) and the types of ``survey_probe_pkg``. Port structs are type parameters
+with the package's structs as defaults. "E" marks a combinational output valid in the E
+cycle; "F" marks an output driven by a flop.
+
+``sp_tap``
+----------
+
+================ ==== ================ ==================================================
+port             dir  type             meaning
+================ ==== ================ ==================================================
+``mon_req_i``    in   mon_req_t        watched request (top-level pins)
+``mon_gnt_i``    in   logic            watched grant
+``mon_rsp_i``    in   mon_rsp_t        watched response
+``trig_i``       in   logic            external trigger
+``cfg_i``        in   cfg_t            active configuration (window)
+``tap_o``        out  tap_t            F port fields; E window bits
+================ ==== ================ ==================================================
+
+``sp_checker_bank``
+-------------------
+
+Parameters ``OUTSTANDING``, ``WR_TRACK``, ``MAX_GNT_LAT``.
+
+================ ==== ==================== ============================================
+port             dir  type                 meaning
+================ ==== ==================== ============================================
+``tap_i``        in   tap_t                tap record
+``cfg_i``        in   cfg_t                active configuration
+``cfg_next_i``   in   cfg_t                configuration of the next cycle (flags)
+``ts_i``         in   logic [SP_TS_W-1:0]  timestamp of this E cycle
+``clear_i``      in   logic                CLEAR command
+``sticky_clr_i`` in   logic [5:0]          W1C of ``REG_FAULT_STICKY``
+``fault_o``      out  logic [5:0]          E enabled fault vector of this cycle
+``status_o``     out  bank_status_t        F sticky bits, counters, first-fault record
+``fault_pin_o``  out  logic                F ``fault_o`` of the top level
+================ ==== ==================== ============================================
+
+``sp_trig_cmp`` (combinational)
+-------------------------------
+
+================ ==== ============ ==========================
+``stage_cfg_i``  in   stage_cfg_t  the stage's comparator fields
+``tap_i``        in   tap_t        tap record
+``fault_i``      in   logic [5:0]  fault vector
+``match_o``      out  logic        the stage matches
+================ ==== ============ ==========================
+
+``sp_trig_seq``
+---------------
+
+Parameters ``TRIG_STAGES``, ``CNT_W``.
+
+================ ==== ==================== ============================================
+``cfg_i``        in   cfg_t                active configuration
+``cfg_next_i``   in   cfg_t                configuration of the next cycle (flags)
+``tap_i``        in   tap_t                tap record
+``fault_i``      in   logic [5:0]          fault vector
+``eval_i``       in   logic                armed and no ARM/DISARM this cycle
+``sw_trig_i``    in   logic                SW_TRIGGER command
+``arm_i``        in   logic                ARM command (clears the trigger counter)
+``clear_i``      in   logic                CLEAR command (clears the trigger counter)
+``ts_i``         in   logic [SP_TS_W-1:0]  timestamp
+``fire_o``       out  logic                E this cycle fires
+``trig_o``       out  logic                F ``trig_o`` of the top level
+``idle_next_o``  out  logic                E next state is idle
+``status_o``     out  seq_status_t         F stage, trigger count, trigger timestamp
+================ ==== ==================== ============================================
+
+``sp_cfg_shadow``
+-----------------
+
+Parameters ``TRACE_DEPTH``, ``TRIG_STAGES``, ``MAX_GNT_LAT``.
+
+================ ==== ================ ==================================================
+``stg_we_i``     in   logic            staged write (from the slave)
+``stg_cfg_i``    in   cfg_t            the whole new staged copy (the slave merges the field)
+``commit_i``     in   logic            COMMIT command
+``cancel_i``     in   logic            CANCEL command
+``clear_i``      in   logic            CLEAR command
+``idle_next_i``  in   logic            the sequencer's ``idle_next``
+``staged_o``     out  cfg_t            F staged copy
+``active_o``     out  cfg_t            F active copy
+``next_o``       out  cfg_t            E active copy of the next cycle
+``status_o``     out  commit_status_t  F commit state, reason, reject error, pending, count
+``landed_o``     out  logic            E a commit lands at the end of this cycle
+``rejected_o``   out  logic            E a commit is rejected in this cycle
+================ ==== ================ ==================================================
+
+The shadow enforces the lock itself (a staged write while pending is ignored); the slave
+logs it.
+
+``sp_trace_buf``
+----------------
+
+Parameters ``TRACE_DEPTH``, ``AUTO_ARM``.
+
+================ ==== ==================== ============================================
+``tap_i``        in   tap_t                tap record
+``fault_i``      in   logic [5:0]          fault vector
+``fire_i``       in   logic                the sequencer fires
+``stage_i``      in   logic [SP_STAGE_W-1:0] current sequencer stage
+``cfg_i``        in   cfg_t                active configuration
+``arm_i``        in   logic                ARM command
+``disarm_i``     in   logic                DISARM command
+``eval_o``       out  logic                E PRE or POST and no ARM/DISARM
+``status_o``     out  buf_status_t         F state, counts, positions, timestamp
+``done_o``       out  logic                E DONE is entered at the end of this cycle
+``rd_req_i``     in   logic                trace read (slave S1)
+``rd_index_i``   in   logic [SP_POS_W-1:0] record index r (0 = oldest)
+``rd_data_o``    out  rec_t                record, two cycles after ``rd_req_i``
+================ ==== ==================== ============================================
+
+``sp_slave``
+------------
+
+Parameters ``slv_req_t``, ``slv_rsp_t``, and all size parameters (for the parameter
+registers and the trace window).
+
+================ ==== ================ ==================================================
+``slv_req_i``    in   slv_req_t        slave request pins
+``slv_gnt_o``    out  logic            F grant
+``slv_rsp_o``    out  slv_rsp_t        F response
+``cmd_arm_o``    out  logic            S1 commands, one-cycle pulses
+``cmd_disarm_o`` out  logic
+``cmd_commit_o`` out  logic
+``cmd_cancel_o`` out  logic
+``cmd_sw_trig_o``out  logic
+``cmd_clear_o``  out  logic
+``sticky_clr_o`` out  logic [5:0]      S1 W1C of the fault sticky bits
+``stg_we_o``     out  logic            S1 staged write, not while pending
+``stg_cfg_o``    out  cfg_t            S1 staged copy with the written field merged
+``staged_i``     in   cfg_t            staged copy (readback, merge base)
+``active_i``     in   cfg_t            active copy (readback)
+``commit_i``     in   commit_status_t  commit status
+``bank_i``       in   bank_status_t    fault status
+``seq_i``        in   seq_status_t     sequencer status
+``buf_i``        in   buf_status_t     capture status
+``rd_req_o``     out  logic            S1 trace read
+``rd_index_o``   out  logic [15:0]     record index
+``rd_data_i``    in   rec_t            record read
+``evt_fault_i``  in   logic            E any enabled fault this cycle
+``evt_fire_i``   in   logic            E fire
+``evt_done_i``   in   logic            E DONE entered
+``evt_landed_i`` in   logic            E commit landed
+``evt_rejected_i`` in logic            E commit rejected
+``irq_o``        out  logic            F ``irq_o`` of the top level
+================ ==== ================ ==================================================
+
+``survey_probe`` wires the units and owns no logic beyond them.

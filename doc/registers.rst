@@ -1,0 +1,128 @@
+Register map
+============
+
+Word addresses on the slave port. Registers are 32 bits, zero-extended to ``DATA_W``.
+Reserved bits read 0 and are ignored on write. Access: RO read-only, RW read-write,
+W1C write one to clear, WO write-only (reads return 0 without error). Any address not in
+this map is unmapped.
+
+Identification and parameters
+-----------------------------
+
+======= ==================== ==== ===================================================
+addr    name                 acc  content
+======= ==================== ==== ===================================================
+0x000   REG_MAGIC            RO   0x5350_5242
+0x001   REG_VERSION          RO   0x0001_0000 (major 1, minor 0)
+0x002   REG_PARAM_WIDTHS     RO   [7:0] ADDR_W, [15:8] DATA_W, [23:16] ID_W, [31:24] CNT_W
+0x003   REG_PARAM_COUNTS     RO   [7:0] OUTSTANDING, [15:8] WR_TRACK, [23:16] TRIG_STAGES,
+                                  [31:24] RECORD_WORDS
+0x004   REG_PARAM_DEPTH      RO   TRACE_DEPTH
+0x005   REG_PARAM_GNT        RO   [15:0] MAX_GNT_LAT, [16] AUTO_ARM, [31:24] TS_W
+0x006   REG_PARAM_TRACE_BASE RO   first word address of the trace window
+======= ==================== ==== ===================================================
+
+Commands and interrupts
+-----------------------
+
+======= ==================== ==== ===================================================
+addr    name                 acc  content
+======= ==================== ==== ===================================================
+0x010   REG_COMMAND          WO   [3:0] command code: 1 ARM, 2 DISARM, 3 COMMIT,
+                                  4 CANCEL, 5 SW_TRIGGER, 6 CLEAR. Any other code is
+                                  dropped and logged (``WR_BAD_COMMAND``)
+0x011   REG_IRQ_ENABLE       RW   [5:0] interrupt enables, reset 0
+0x012   REG_IRQ_PENDING      W1C  [5:0] pending causes, reset 0
+======= ==================== ==== ===================================================
+
+A command acts in its S1 cycle. CLEAR clears the fault sticky bits, fault counters and
+first-fault record, the trigger counter, the landed-commit counter, the reject error and the
+slave error log. It does not touch interrupt pending bits or the configuration.
+
+Interrupt causes (bit: cause, set in the cycle of the event): 0 FAULT (a cycle with any
+enabled fault), 1 TRIGGER (a fire), 2 CAPTURE_DONE (entry into DONE), 3 COMMIT_LANDED,
+4 COMMIT_REJECTED, 5 SLAVE_ERROR (an error logged). A pending bit is cleared by writing 1;
+an event in the same cycle as the clear keeps it set. ``irq_o`` is a flop of
+``|(pending & enable)`` after this cycle's update.
+
+Status
+------
+
+======= ==================== ==== ===================================================
+addr    name                 acc  content
+======= ==================== ==== ===================================================
+0x020   REG_CAPTURE          RO   [1:0] capture state (0 IDLE, 1 PRE, 2 POST, 3 DONE),
+                                  [11:8] current sequencer stage, [16] trigger placed
+0x021   REG_TRACE_VALID      RO   valid record count
+0x022   REG_TRACE_OLDEST     RO   position of the oldest valid record
+0x023   REG_TRACE_TRIG       RO   [15:0] trigger record index, [31] trigger placed
+0x024   REG_TRACE_WPTR       RO   write pointer (next position written)
+0x025   REG_TIMESTAMP        RO   free-running timestamp
+0x026   REG_TRIG_COUNT       RO   fires since ARM or CLEAR (saturating)
+0x027   REG_TRIG_TS          RO   timestamp of the last fire
+0x028   REG_COMMIT_STATUS    RO   [2:0] commit state (0 NONE, 1 PENDING, 2 LANDED,
+                                  3 REJECTED, 4 CANCELLED), [11:8] reason code,
+                                  [16] reject error (sticky)
+0x029   REG_COMMIT_COUNT     RO   landed commits (saturating)
+0x030   REG_FAULT_STICKY     W1C  [5:0] sticky fault bits
+0x031   REG_FF_INFO          RO   [5:0] first-fault vector, [31] valid
+0x032   REG_FF_TS            RO   first-fault timestamp
+0x033   REG_FF_ID            RO   [7:0] request id, [15:8] response id
+0x034   REG_FF_ADDR          RO   tapped address of the first-fault cycle
+0x038+k REG_FAULT_COUNTk     RO   event counter of fault code k (k = 0..5)
+0x040   REG_SERR_INFO        RO   [2:0] cause of the first logged error, [31:16] count
+                                  of logged errors (saturating)
+0x041   REG_SERR_ADDR        RO   address of the first logged error
+======= ==================== ==== ===================================================
+
+Slave error causes: 1 ``RD_UNMAPPED``, 2 ``RD_TRACE_RUNNING``, 3 ``RD_TRACE_RANGE``,
+4 ``WR_UNMAPPED``, 5 ``WR_READ_ONLY``, 6 ``WR_STAGED_LOCKED``, 7 ``WR_BAD_COMMAND``.
+Writes to RO registers (0x000-0x006, 0x020-0x029, 0x031-0x03D, 0x040-0x041), to the active
+configuration and to the trace window are ``WR_READ_ONLY``.
+
+Configuration
+-------------
+
+The staged copy is at 0x100 (RW), the active copy at 0x200 (RO), same layout. Offsets in a
+region:
+
+====== ============= =====================================================================
+off    name          content (reset value)
+====== ============= =====================================================================
+0x00   CFG_CTRL      [1:0] capture mode (0), [4] ``raw_win_only`` (0),
+                     [13:8] ``fault_en`` (0x3F), [19:16] ``stage_count`` (1)
+0x01   CFG_PRE_COUNT [15:0] ``pre_count`` (TRACE_DEPTH / 2)
+0x02   CFG_GNT_LIMIT [15:0] ``gnt_limit`` (MAX_GNT_LAT)
+0x03   CFG_WIN_LO    [ADDR_W-1:0] ``win_lo`` (0)
+0x04   CFG_WIN_HI    [ADDR_W-1:0] ``win_hi`` (all ones)
+0x10k  stage k       block of 8 words at ``0x10 + 0x10 * k``, k < TRIG_STAGES
+====== ============= =====================================================================
+
+Stage block (reset: stage 0 has ``fault_mask`` 0x3F, every stage ``repeat_count`` 1, all
+else 0):
+
+====== ================ ==================================================================
+off    name             content
+====== ================ ==================================================================
++0     STG_CTRL         [6:0] ``ctrl_mask``, [14:8] ``ctrl_value``, [21:16] ``fault_mask``,
+                        [24] ``rsp_sel``, [25] ``invert``, [26] ``consecutive``
++1     STG_REPEAT       [CNT_W-1:0] ``repeat_count``
++2     STG_TIMEOUT      [CNT_W-1:0] ``timeout``
++3     STG_ADDR_MASK    [ADDR_W-1:0]
++4     STG_ADDR_VALUE   [ADDR_W-1:0]
++5     STG_DATA_MASK    [DATA_W-1:0]
++6     STG_DATA_VALUE   [DATA_W-1:0]
++7     STG_ID           [ID_W-1:0] ``id_mask``, [ID_W+7:8] ``id_value``
+====== ================ ==================================================================
+
+Offsets not listed in a configuration region are unmapped. A write to a mapped staged offset
+while a commit is pending is dropped and logged ``WR_STAGED_LOCKED``.
+
+Trace window
+------------
+
+Record ``r`` (0 = oldest valid), word ``w`` is at ``TRACE_BASE + r * RECORD_WORDS + w``
+(``TRACE_BASE`` = 0x1000 at the defaults: 0x1000-0x1FFF). A read returns an error response
+when the capture state is PRE or POST (``RD_TRACE_RUNNING``), or when ``r`` is not below the
+valid count (``RD_TRACE_RANGE``; in IDLE the valid count is 0). ``TRACE_BASE`` is the
+larger of 0x1000 and ``TRACE_DEPTH * RECORD_WORDS``.

@@ -1,0 +1,27 @@
+Targets
+=======
+
+The three targets of the requirements, and where each is measured. A figure quoted in the
+README names the make target that measured it.
+
+===================== ==================================================== ========================
+target                figure                                               measured by
+===================== ==================================================== ========================
+capture               one record per clock with no loss, at 500 MHz on     ``make test`` (top
+                      ASAP7, the clock shared with the watched port        bench: every cycle of
+                                                                           long random traffic
+                                                                           in mode 0 is in the
+                                                                           ring, bit-exact against
+                                                                           the model); ``make pnr``
+                                                                           for the clock (not yet
+                                                                           built)
+trigger latency       the trigger fires within 2 cycles of the offending   ``make test``, per fire,
+                      event, and that event's cycle is in the buffer       from the event's port
+                                                                           cycle to ``trig_o``
+commit                a committed configuration applies within 1 cycle of  ``make test``, per
+                      the sequencer's next stage-0 cycle                   commit
+===================== ==================================================== ========================
+
+By design (see :doc:`pipeline`) ``trig_o`` rises in cycle N+2 for an event in cycle N, and a
+commit lands at the end of the cycle whose ``idle_next`` is high, so the first cycle under the
+new configuration is the idle cycle itself.

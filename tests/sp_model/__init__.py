@@ -1,0 +1,1 @@
+"""Cycle-based Python reference model of survey-probe, written from the specification."""

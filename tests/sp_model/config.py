@@ -1,0 +1,251 @@
+"""Configuration model: cfg_t fields, reset value, cfg_t bit order and the register-map view."""
+
+import copy as _copy
+from dataclasses import dataclass, field, fields
+
+from . import defs
+from .defs import (ADDR_W, CNT_W, DATA_W, ID_W, NUM_CTRL, NUM_FAULTS, TRIG_STAGES, mask,
+                   pack_fields, unpack_fields, layout_width)
+
+
+@dataclass
+class StageCfg:
+    ctrl_mask: int = 0
+    ctrl_value: int = 0
+    addr_mask: int = 0
+    addr_value: int = 0
+    data_mask: int = 0
+    data_value: int = 0
+    id_mask: int = 0
+    id_value: int = 0
+    rsp_sel: int = 0
+    fault_mask: int = 0
+    invert: int = 0
+    consecutive: int = 0
+    repeat_count: int = 1
+    timeout: int = 0
+
+
+STAGE_LAYOUT = [("ctrl_mask", NUM_CTRL), ("ctrl_value", NUM_CTRL), ("addr_mask", ADDR_W),
+                ("addr_value", ADDR_W), ("data_mask", DATA_W), ("data_value", DATA_W),
+                ("id_mask", ID_W), ("id_value", ID_W), ("rsp_sel", 1),
+                ("fault_mask", NUM_FAULTS), ("invert", 1), ("consecutive", 1),
+                ("repeat_count", CNT_W), ("timeout", CNT_W)]
+STAGE_CFG_W = layout_width(STAGE_LAYOUT)
+
+# cfg_t after the stage array, most significant first.
+CFG_TAIL_LAYOUT = [("stage_count", 4), ("pre_count", 16), ("gnt_limit", 16),
+                   ("win_lo", ADDR_W), ("win_hi", ADDR_W), ("fault_en", NUM_FAULTS),
+                   ("raw_win_only", 1), ("capture_mode", 2)]
+CFG_TAIL_W = layout_width(CFG_TAIL_LAYOUT)
+# The package's cfg_t always holds SP_TRIG_STAGES stage blocks.
+CFG_W = TRIG_STAGES * STAGE_CFG_W + CFG_TAIL_W
+
+
+@dataclass
+class Config:
+    stages: list = field(default_factory=lambda: [StageCfg() for _ in range(TRIG_STAGES)])
+    stage_count: int = 1
+    pre_count: int = 0
+    gnt_limit: int = 0
+    win_lo: int = 0
+    win_hi: int = mask(ADDR_W)
+    fault_en: int = mask(NUM_FAULTS)
+    raw_win_only: int = 0
+    capture_mode: int = 0
+
+    @classmethod
+    def default(cls, max_gnt_lat=defs.MAX_GNT_LAT, trace_depth=defs.TRACE_DEPTH,
+                trig_stages=TRIG_STAGES):
+        """Reset value of both configuration copies (doc/registers.rst)."""
+        stages = [StageCfg(repeat_count=1) for _ in range(trig_stages)]
+        stages[0].fault_mask = mask(NUM_FAULTS)
+        return cls(stages=stages, stage_count=1, pre_count=(trace_depth // 2) & 0xFFFF,
+                   gnt_limit=max_gnt_lat & 0xFFFF, win_lo=0, win_hi=mask(ADDR_W),
+                   fault_en=mask(NUM_FAULTS), raw_win_only=0, capture_mode=defs.CAPMODE_ALL)
+
+    def copy(self):
+        return _copy.deepcopy(self)
+
+
+def pack_stage(stage):
+    return pack_fields(STAGE_LAYOUT, stage)
+
+
+def unpack_stage(word):
+    return StageCfg(**unpack_fields(STAGE_LAYOUT, word))
+
+
+def pack_cfg(cfg):
+    """cfg_t as an int: stage[TRIG_STAGES-1] at the top ... stage[0], then the tail fields."""
+    word = 0
+    for idx in reversed(range(TRIG_STAGES)):
+        stage = cfg.stages[idx] if idx < len(cfg.stages) else StageCfg()
+        word = (word << STAGE_CFG_W) | pack_stage(stage)
+    return (word << CFG_TAIL_W) | pack_fields(CFG_TAIL_LAYOUT, cfg)
+
+
+def unpack_cfg(word, trig_stages=TRIG_STAGES):
+    tail = unpack_fields(CFG_TAIL_LAYOUT, word & mask(CFG_TAIL_W))
+    word >>= CFG_TAIL_W
+    stages = []
+    for _ in range(TRIG_STAGES):
+        stages.append(unpack_stage(word & mask(STAGE_CFG_W)))
+        word >>= STAGE_CFG_W
+    return Config(stages=stages[:trig_stages], **tail)
+
+
+# ------------------------------------------------------------------------------------------------
+# Register view of one configuration region (offset 0x00 .. 0xFF)
+# ------------------------------------------------------------------------------------------------
+def _stage_slot(cfg, offset):
+    """(stage index, word in block) for a mapped stage offset, else None."""
+    if offset < defs.CFG_STAGE_BASE:
+        return None
+    rel = offset - defs.CFG_STAGE_BASE
+    idx, word = divmod(rel, defs.CFG_STAGE_STRIDE)
+    if idx >= len(cfg.stages) or word >= defs.STG_WORDS:
+        return None
+    return idx, word
+
+
+def cfg_read(cfg, offset):
+    """(mapped, value) of the configuration word at `offset`; reserved bits read 0."""
+    if offset == defs.CFG_CTRL:
+        return True, ((cfg.capture_mode & 0x3) | ((cfg.raw_win_only & 1) << 4)
+                      | ((cfg.fault_en & mask(NUM_FAULTS)) << 8)
+                      | ((cfg.stage_count & 0xF) << 16))
+    if offset == defs.CFG_PRE_COUNT:
+        return True, cfg.pre_count & 0xFFFF
+    if offset == defs.CFG_GNT_LIMIT:
+        return True, cfg.gnt_limit & 0xFFFF
+    if offset == defs.CFG_WIN_LO:
+        return True, cfg.win_lo & mask(ADDR_W)
+    if offset == defs.CFG_WIN_HI:
+        return True, cfg.win_hi & mask(ADDR_W)
+    slot = _stage_slot(cfg, offset)
+    if slot is None:
+        return False, 0
+    idx, word = slot
+    stg = cfg.stages[idx]
+    if word == defs.STG_CTRL:
+        value = ((stg.ctrl_mask & mask(NUM_CTRL)) | ((stg.ctrl_value & mask(NUM_CTRL)) << 8)
+                 | ((stg.fault_mask & mask(NUM_FAULTS)) << 16) | ((stg.rsp_sel & 1) << 24)
+                 | ((stg.invert & 1) << 25) | ((stg.consecutive & 1) << 26))
+    elif word == defs.STG_REPEAT:
+        value = stg.repeat_count & mask(CNT_W)
+    elif word == defs.STG_TIMEOUT:
+        value = stg.timeout & mask(CNT_W)
+    elif word == defs.STG_ADDR_MASK:
+        value = stg.addr_mask & mask(ADDR_W)
+    elif word == defs.STG_ADDR_VALUE:
+        value = stg.addr_value & mask(ADDR_W)
+    elif word == defs.STG_DATA_MASK:
+        value = stg.data_mask & mask(DATA_W)
+    elif word == defs.STG_DATA_VALUE:
+        value = stg.data_value & mask(DATA_W)
+    else:  # STG_ID
+        value = (stg.id_mask & mask(ID_W)) | ((stg.id_value & mask(ID_W)) << 8)
+    return True, value
+
+
+def cfg_write(cfg, offset, value):
+    """(mapped, new_cfg): `cfg` with the word at `offset` written; reserved bits ignored."""
+    new = cfg.copy()
+    if offset == defs.CFG_CTRL:
+        new.capture_mode = value & 0x3
+        new.raw_win_only = (value >> 4) & 1
+        new.fault_en = (value >> 8) & mask(NUM_FAULTS)
+        new.stage_count = (value >> 16) & 0xF
+        return True, new
+    if offset == defs.CFG_PRE_COUNT:
+        new.pre_count = value & 0xFFFF
+        return True, new
+    if offset == defs.CFG_GNT_LIMIT:
+        new.gnt_limit = value & 0xFFFF
+        return True, new
+    if offset == defs.CFG_WIN_LO:
+        new.win_lo = value & mask(ADDR_W)
+        return True, new
+    if offset == defs.CFG_WIN_HI:
+        new.win_hi = value & mask(ADDR_W)
+        return True, new
+    slot = _stage_slot(cfg, offset)
+    if slot is None:
+        return False, cfg
+    idx, word = slot
+    stg = new.stages[idx]
+    if word == defs.STG_CTRL:
+        stg.ctrl_mask = value & mask(NUM_CTRL)
+        stg.ctrl_value = (value >> 8) & mask(NUM_CTRL)
+        stg.fault_mask = (value >> 16) & mask(NUM_FAULTS)
+        stg.rsp_sel = (value >> 24) & 1
+        stg.invert = (value >> 25) & 1
+        stg.consecutive = (value >> 26) & 1
+    elif word == defs.STG_REPEAT:
+        stg.repeat_count = value & mask(CNT_W)
+    elif word == defs.STG_TIMEOUT:
+        stg.timeout = value & mask(CNT_W)
+    elif word == defs.STG_ADDR_MASK:
+        stg.addr_mask = value & mask(ADDR_W)
+    elif word == defs.STG_ADDR_VALUE:
+        stg.addr_value = value & mask(ADDR_W)
+    elif word == defs.STG_DATA_MASK:
+        stg.data_mask = value & mask(DATA_W)
+    elif word == defs.STG_DATA_VALUE:
+        stg.data_value = value & mask(DATA_W)
+    else:  # STG_ID
+        stg.id_mask = value & mask(ID_W)
+        stg.id_value = (value >> 8) & mask(ID_W)
+    return True, new
+
+
+def mapped_offsets(trig_stages=TRIG_STAGES):
+    """Every mapped offset of a configuration region."""
+    offs = [defs.CFG_CTRL, defs.CFG_PRE_COUNT, defs.CFG_GNT_LIMIT, defs.CFG_WIN_LO,
+            defs.CFG_WIN_HI]
+    for k in range(trig_stages):
+        base = defs.CFG_STAGE_BASE + defs.CFG_STAGE_STRIDE * k
+        offs.extend(base + w for w in range(defs.STG_WORDS))
+    return offs
+
+
+def _self_test():
+    assert STAGE_CFG_W == 157 and CFG_TAIL_W == 77 and CFG_W == 705
+    dflt = Config.default()
+    assert dflt.pre_count == 512 and dflt.gnt_limit == 64 and dflt.win_hi == 0xFFFF
+    assert dflt.stages[0].fault_mask == 0x3F and dflt.stages[1].fault_mask == 0
+    assert all(s.repeat_count == 1 for s in dflt.stages)
+    assert unpack_cfg(pack_cfg(dflt)) == dflt
+    word = pack_cfg(dflt)
+    assert word & 0x3 == 0 and (word >> 2) & 1 == 0 and (word >> 3) & 0x3F == 0x3F
+    assert (word >> 9) & 0xFFFF == 0xFFFF and (word >> 25) & 0xFFFF == 0
+    assert (word >> 41) & 0xFFFF == 64 and (word >> 57) & 0xFFFF == 512
+    assert (word >> 73) & 0xF == 1
+    # stage 0 sits right above the tail; its timeout is its least significant field
+    assert (word >> (CFG_TAIL_W + 16)) & 0xFFFF == 1
+    assert (word >> (CFG_TAIL_W + 32 + 2)) & 0x3F == 0x3F
+    assert (word >> (CFG_TAIL_W + 3 * STAGE_CFG_W + 16)) & 0xFFFF == 1
+    assert cfg_read(dflt, defs.CFG_CTRL) == (True, 0x13F00)
+    assert cfg_read(dflt, defs.CFG_PRE_COUNT) == (True, 512)
+    assert cfg_read(dflt, 0x10) == (True, 0x3F << 16)
+    assert cfg_read(dflt, 0x11) == (True, 1)
+    assert cfg_read(dflt, 0x18) == (False, 0)
+    assert cfg_read(dflt, 0x05) == (False, 0)
+    assert cfg_read(dflt, 0x50) == (False, 0)
+    ok, new = cfg_write(dflt, 0x27, 0xFFFF_FFFF)
+    assert ok and new.stages[1].id_mask == 7 and new.stages[1].id_value == 7
+    assert cfg_read(new, 0x27) == (True, 0x707)
+    assert dflt.stages[1].id_mask == 0
+    ok, new2 = cfg_write(dflt, 0xFF, 1)
+    assert not ok and new2 == dflt
+    for off in mapped_offsets():
+        ok, new = cfg_write(dflt, off, 0xFFFF_FFFF)
+        assert ok
+        ok, val = cfg_read(new, off)
+        ok2, new_b = cfg_write(dflt, off, val)
+        assert new_b == new
+        assert unpack_cfg(pack_cfg(new)) == new
+
+
+_self_test()

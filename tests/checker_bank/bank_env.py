@@ -1,0 +1,301 @@
+"""Checker-bank bench environment: drives tap_i, cfg_i/cfg_next_i, ts_i, clear_i and
+sticky_clr_i one E cycle at a time, steps the reference model and compares fault_o, status_o
+and fault_pin_o with it every cycle. Cover points are sampled from the model."""
+
+import os
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.handle import Immediate
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb_coverage.coverage import CoverPoint, coverage_db
+
+from sp_model.checkers import CheckerBankModel, FirstFault
+from sp_model.config import Config, pack_cfg
+from sp_model.defs import (ADDR_W, EVT_W, FAULT_NAMES, ID_W, MAX_GNT_LAT, NUM_FAULTS,
+                           TS_MASK, TS_W, PortCycle, TapRecord, mask, pack_tap)
+
+try:
+    from sp_model.tap import TapModel
+except ImportError:  # the window bits are then computed here, from the specification
+    TapModel = None
+
+CLK_PERIOD_NS = 10
+FIRST_W = 1 + NUM_FAULTS + TS_W + 2 * ID_W + ADDR_W
+STATUS_W = NUM_FAULTS + NUM_FAULTS * EVT_W + FIRST_W
+
+
+def bench_params():
+    """Parameters of the build under test (the pytest side exports them)."""
+    return (int(os.environ.get("SP_BANK_OUTSTANDING", "8")),
+            int(os.environ.get("SP_BANK_WR_TRACK", "8")))
+
+
+def unpack_status(word):
+    """bank_status_t: sticky, count[5..0], first (valid, fault, ts, req_id, rsp_id, addr)."""
+    first_word = word & mask(FIRST_W)
+    first = FirstFault(
+        valid=first_word >> (FIRST_W - 1) & 1,
+        fault=first_word >> (TS_W + 2 * ID_W + ADDR_W) & mask(NUM_FAULTS),
+        ts=first_word >> (2 * ID_W + ADDR_W) & TS_MASK,
+        req_id=first_word >> (ID_W + ADDR_W) & mask(ID_W),
+        rsp_id=first_word >> ADDR_W & mask(ID_W),
+        addr=first_word & mask(ADDR_W))
+    word >>= FIRST_W
+    counts = [(word >> (EVT_W * bit)) & mask(EVT_W) for bit in range(NUM_FAULTS)]
+    sticky = word >> (EVT_W * NUM_FAULTS) & mask(NUM_FAULTS)
+    return sticky, counts, first
+
+
+def fault_names(vector):
+    names = [FAULT_NAMES[bit] for bit in range(NUM_FAULTS) if vector >> bit & 1]
+    return "|".join(names) if names else "none"
+
+
+# ------------------------------------------------------------------------------------------------
+# Cover points (sampled from the model, so they say what the traffic exercised)
+# ------------------------------------------------------------------------------------------------
+_, _WR_TRACK = bench_params()
+_OUTSTANDING, _ = bench_params()
+
+
+@CoverPoint("bank.fault.kind", xf=lambda kind, alone: (kind, alone),
+            bins=[(kind, alone) for kind in range(NUM_FAULTS) for alone in (True, False)])
+def sample_fault(kind, alone):
+    pass
+
+
+@CoverPoint("bank.history.hit_age", vname="age", bins=list(range(-1, _WR_TRACK)))
+def sample_hit_age(age):
+    pass
+
+
+@CoverPoint("bank.reuse.when", vname="when", bins=["response_cycle", "cycle_after"])
+def sample_reuse(when):
+    pass
+
+
+@CoverPoint("bank.order.response", vname="outcome", bins=["match", "mismatch", "unchecked"])
+def sample_response(outcome):
+    pass
+
+
+def cover_goals():
+    """Bins that must be hit by a full run of this build (every other bin is reachable)."""
+    missing = []
+    for name in ("bank.fault.kind", "bank.history.hit_age", "bank.reuse.when",
+                 "bank.order.response"):
+        item = coverage_db[name]
+        for bin_key, hits in item.detailed_coverage.items():
+            if name == "bank.fault.kind" and bin_key == (5, True) and \
+                    _OUTSTANDING >= (1 << ID_W):
+                continue  # overflow alone needs OUTSTANDING < 2**ID_W (it comes with reuse)
+            if hits == 0:
+                missing.append(f"{name}:{bin_key}")
+    return missing
+
+
+class BankMismatch(AssertionError):
+    pass
+
+
+class BankEnv:
+    """One E cycle per cycle() call; the model runs alongside and is the reference."""
+
+    def __init__(self, dut, name, cycle_budget, max_errors=20):
+        self.dut = dut
+        self.name = name
+        self.log = dut._log
+        self.outstanding, self.wr_track = bench_params()
+        self.model = CheckerBankModel(outstanding=self.outstanding, wr_track=self.wr_track,
+                                      max_gnt_lat=MAX_GNT_LAT)
+        self.tap = TapModel() if TapModel is not None else None
+        self.win_bits = [0] * (1 << ID_W)
+        self.cfg = Config.default()
+        self.next_cfg = None
+        self._packed = pack_cfg(self.cfg)
+        self.cycle_budget = cycle_budget
+        self.cycle_count = 0
+        self.ts = 0
+        self.errors = []
+        self.max_errors = max_errors
+        self.in_reset = False
+        self.raised = [0] * NUM_FAULTS
+
+    # --------------------------------------------------------------------------------------
+    async def start(self, ts=0):
+        """Clock, reset from random initial state, model reset."""
+        dut = self.dut
+        self.ts = ts & TS_MASK
+        # Random initial state: put reset and clock low at once (before the first evaluation
+        # where possible), then give rst_ni a falling edge so the asynchronous reset acts.
+        dut.clk_i.value = Immediate(0)
+        dut.rst_ni.value = Immediate(0)
+        self.drive_idle()
+        await Timer(1, "ns")
+        dut.rst_ni.value = 1
+        await Timer(1, "ns")
+        dut.rst_ni.value = 0
+        await Timer(1, "ns")
+        Clock(dut.clk_i, CLK_PERIOD_NS, unit="ns").start(start_high=False)
+        for _ in range(3):
+            await RisingEdge(dut.clk_i)
+        await Timer(1, "ns")
+        self.check_reset_status("initial reset")
+        dut.rst_ni.value = 1
+        self.reset_model()
+
+    def drive_idle(self):
+        dut = self.dut
+        dut.tap_i.value = 0
+        dut.cfg_i.value = self._packed
+        dut.cfg_next_i.value = self._packed
+        dut.ts_i.value = self.ts
+        dut.clear_i.value = 0
+        dut.sticky_clr_i.value = 0
+
+    def reset_model(self):
+        self.model.reset()
+        if self.tap is not None:
+            self.tap.reset()
+        self.win_bits = [0] * (1 << ID_W)
+
+    def check_reset_status(self, where):
+        sticky, counts, first = unpack_status(self.dut.status_o.value.to_unsigned())
+        pin = int(self.dut.fault_pin_o.value)
+        if sticky or any(counts) or first.valid or pin:
+            self.error(f"{where}: status not reset: sticky={sticky:#x} counts={counts} "
+                       f"first.valid={first.valid} fault_pin={pin}")
+
+    async def reset_in_operation(self, cycles=2, delay_ns=3):
+        """Assert rst_ni in the middle of a cycle (asynchronous), release after an edge."""
+        dut = self.dut
+        await Timer(delay_ns, "ns")
+        dut.rst_ni.value = 0
+        await Timer(1, "ns")
+        self.check_reset_status(f"reset asserted after cycle {self.cycle_count}")
+        self.cfg = Config.default()
+        self.next_cfg = None
+        self._packed = pack_cfg(self.cfg)
+        self.drive_idle()
+        for _ in range(cycles):
+            await RisingEdge(dut.clk_i)
+            self.ts = (self.ts + 1) & TS_MASK
+        await Timer(1, "ns")
+        self.check_reset_status("during reset")
+        dut.rst_ni.value = 1
+        # Continue in the cycle after the edge: cycle() expects to start just after an edge.
+        await RisingEdge(dut.clk_i)
+        self.ts = (self.ts + 1) & TS_MASK
+        self.reset_model()
+        self.check_reset_status("first cycle after reset")
+
+    # --------------------------------------------------------------------------------------
+    def commit(self, cfg):
+        """The next cycle() is a landing cycle: cfg_next_i = cfg, then cfg is active."""
+        self.next_cfg = cfg.copy()
+
+    def make_record(self, port):
+        """Tap record of this E cycle from a port cycle, window bits by the active config."""
+        if self.tap is not None:
+            return self.tap.step(port, self.cfg)
+        cfg = self.cfg
+        win_req = 1 if cfg.win_lo <= port.addr <= cfg.win_hi else 0
+        win_rsp = self.win_bits[port.rsp_id]
+        rec = TapRecord(req=port.req, we=port.we, gnt=port.gnt, rvalid=port.rvalid,
+                        addr=port.addr, wdata=port.wdata, id=port.id, rdata=port.rdata,
+                        rsp_id=port.rsp_id, ext_trig=port.trig_in, win_req=win_req,
+                        win_rsp=win_rsp,
+                        win=1 if (port.req and win_req) or (port.rvalid and win_rsp) else 0)
+        if port.req and port.gnt and not port.we:
+            self.win_bits[port.id] = win_req
+        return rec
+
+    def error(self, text):
+        msg = f"[{self.name}] cycle {self.cycle_count}: {text}"
+        self.errors.append(msg)
+        if len(self.errors) <= self.max_errors:
+            self.log.error(msg)
+
+    async def cycle(self, port=None, clear=False, sticky_clr=0, rec=None):
+        """Drive one E cycle (just after a rising edge), compare at the falling edge, return
+        the model's enabled fault vector of this cycle."""
+        if self.cycle_count >= self.cycle_budget:
+            raise BankMismatch(f"[{self.name}] watchdog: cycle budget {self.cycle_budget} "
+                               f"exhausted")
+        dut = self.dut
+        if rec is None:
+            rec = self.make_record(port if port is not None else PortCycle())
+        next_cfg = self.next_cfg if self.next_cfg is not None else self.cfg
+        next_packed = pack_cfg(next_cfg) if self.next_cfg is not None else self._packed
+        dut.tap_i.value = pack_tap(rec)
+        dut.cfg_i.value = self._packed
+        dut.cfg_next_i.value = next_packed
+        dut.ts_i.value = self.ts
+        dut.clear_i.value = 1 if clear else 0
+        dut.sticky_clr_i.value = sticky_clr & mask(NUM_FAULTS)
+        await FallingEdge(dut.clk_i)
+
+        # Registered outputs: the model state after the previous cycle.
+        model = self.model
+        got_sticky, got_counts, got_first = unpack_status(dut.status_o.value.to_unsigned())
+        got_pin = int(dut.fault_pin_o.value)
+        if got_sticky != model.sticky:
+            self.error(f"status_o.sticky expected {model.sticky:#04x} "
+                       f"({fault_names(model.sticky)}) got {got_sticky:#04x} "
+                       f"({fault_names(got_sticky)})")
+        if got_counts != model.counts:
+            self.error(f"status_o.count expected {model.counts} got {got_counts}")
+        exp_first = model.first
+        if got_first.valid != exp_first.valid or (exp_first.valid and got_first != exp_first):
+            self.error(f"status_o.first expected {exp_first} got {got_first}")
+        if got_pin != int(model.fault_pin):
+            self.error(f"fault_pin_o expected {int(model.fault_pin)} got {got_pin}")
+
+        # Combinational fault vector of this E cycle.
+        expected = model.step(rec, self.cfg, self.ts, clear=clear, sticky_clr=sticky_clr)
+        got_fault = dut.fault_o.value.to_unsigned()
+        if got_fault != expected:
+            self.error(f"fault_o expected {expected:#04x} ({fault_names(expected)}) got "
+                       f"{got_fault:#04x} ({fault_names(got_fault)}); raw model "
+                       f"{model.raw:#04x}; tap {rec}")
+        self.sample_cover(expected)
+
+        await RisingEdge(dut.clk_i)
+        self.cycle_count += 1
+        self.ts = (self.ts + 1) & TS_MASK
+        if self.next_cfg is not None:
+            self.cfg = self.next_cfg
+            self._packed = next_packed
+            self.next_cfg = None
+        return expected
+
+    def sample_cover(self, fault):
+        for bit in range(NUM_FAULTS):
+            if fault >> bit & 1:
+                self.raised[bit] += 1
+                sample_fault(bit, fault == 1 << bit)
+        order = self.model.order
+        if order.hit_age is not None:
+            sample_hit_age(order.hit_age)
+            if order.reuse_same_cycle:
+                sample_reuse("response_cycle")
+            elif order.reuse_next_cycle:
+                sample_reuse("cycle_after")
+        if order.retired is not None:
+            if not order.checked:
+                sample_response("unchecked")
+            elif self.model.raw >> 4 & 1:
+                sample_response("mismatch")
+            else:
+                sample_response("match")
+
+    async def idle(self, cycles):
+        for _ in range(cycles):
+            await self.cycle()
+
+    def finish(self):
+        if self.errors:
+            extra = len(self.errors) - self.max_errors
+            more = f" (+{extra} more)" if extra > 0 else ""
+            raise BankMismatch(f"{len(self.errors)} mismatches{more}; first: {self.errors[0]}")

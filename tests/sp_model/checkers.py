@@ -1,0 +1,241 @@
+"""Checker bank model: the five checkers, the outstanding-read table and the bank's status.
+
+Cycle-based, one step() per E cycle, from the specification (Checker bank; Port protocols).
+"""
+
+from dataclasses import dataclass
+
+from .defs import (ADDR_W, DATA_W, EVT_MAX, FAULT_ALL, GNT_TIMEOUT, ID_REUSE, ID_W,
+                   MAX_GNT_LAT, NUM_FAULTS, ORPHAN_RSP, OUTSTANDING, OUTSTANDING_OVF,
+                   RAW_MISMATCH, REQ_UNSTABLE, TS_MASK, WR_TRACK, mask)
+
+ADDR_MASK = mask(ADDR_W)
+DATA_MASK = mask(DATA_W)
+ID_MASK = mask(ID_W)
+
+
+@dataclass
+class FirstFault:
+    """First-fault record: the first cycle with any enabled fault since reset or CLEAR."""
+    valid: int = 0
+    fault: int = 0
+    ts: int = 0
+    req_id: int = 0
+    rsp_id: int = 0
+    addr: int = 0
+
+    def copy(self):
+        return FirstFault(self.valid, self.fault, self.ts, self.req_id, self.rsp_id, self.addr)
+
+
+class ReqStableModel:
+    """REQ_UNSTABLE: a pending request must come back unchanged in the next cycle."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.pending = False
+        self.we = 0
+        self.addr = 0
+        self.wdata = 0
+        self.id = 0
+
+    def step(self, rec):
+        fault = False
+        if self.pending:
+            fault = (not rec.req or rec.we != self.we or rec.addr != self.addr
+                     or rec.id != self.id or (self.we and rec.wdata != self.wdata))
+        self.pending = bool(rec.req and not rec.gnt)
+        self.we = rec.we
+        self.addr = rec.addr
+        self.wdata = rec.wdata
+        self.id = rec.id
+        return fault
+
+
+class GntLatModel:
+    """GNT_TIMEOUT: raised once per request, in the ungranted cycle where the wait count W
+    reaches L.
+
+    W counts consecutive ungranted cycles with req high, this one included; it saturates at
+    max_gnt_lat + 1 (above every legal limit). Comparing W with the limit of the active
+    configuration equals the specification's flag precomputed from cfg_next whenever cfg_next
+    of a cycle is the configuration of the next cycle. "Once per request" also holds when a
+    commit raises L above W after the fault: the request does not fault again.
+    """
+
+    def __init__(self, max_gnt_lat=MAX_GNT_LAT):
+        self.cap = max_gnt_lat + 1
+        self.reset()
+
+    def reset(self):
+        self.wait = 0
+        self.faulted = False
+
+    def step(self, rec, limit):
+        if rec.req and not rec.gnt:
+            self.wait = min(self.wait + 1, self.cap)
+            fault = self.wait == limit and not self.faulted
+            self.faulted = self.faulted or fault
+            return fault
+        self.wait = 0
+        self.faulted = False
+        return False
+
+
+class OrderModel:
+    """Outstanding-read table (ORPHAN_RSP, ID_REUSE, OUTSTANDING_OVF) and RAW ordering check."""
+
+    def __init__(self, outstanding=OUTSTANDING, wr_track=WR_TRACK):
+        self.outstanding = outstanding
+        self.wr_track = wr_track
+        self.reset()
+
+    def reset(self):
+        # id -> expected word, or None for a read with no expectation (not checked).
+        self.table = {}
+        # Granted writes, newest first: (addr, wdata).
+        self.history = []
+        self.prev_retired = None
+        self.clear_cover()
+
+    def clear_cover(self):
+        self.hit_age = None          # None: no read granted; -1: history miss; else the age
+        self.reuse_same_cycle = False
+        self.reuse_next_cycle = False
+        self.retired = None
+        self.checked = False
+
+    def lookup(self, addr):
+        for age, (hist_addr, hist_data) in enumerate(self.history):
+            if hist_addr == addr:
+                return age, hist_data
+        return -1, None
+
+    def step(self, rec, raw_win_only, win_req):
+        """Return (orphan, reuse, ovf, mismatch) of this cycle and update the state."""
+        self.clear_cover()
+        orphan = reuse = ovf = mismatch = False
+        retiring = None
+        if rec.rvalid:
+            if rec.rsp_id in self.table:
+                retiring = rec.rsp_id
+                expected = self.table[retiring]
+                if expected is not None:
+                    self.checked = True
+                    mismatch = rec.rdata != expected
+            else:
+                orphan = True
+        if rec.req and rec.gnt and not rec.we:
+            age, expected = self.lookup(rec.addr)
+            self.hit_age = age
+            self.reuse_same_cycle = retiring is not None and rec.id == retiring
+            self.reuse_next_cycle = self.prev_retired is not None and rec.id == self.prev_retired
+            staying = len(self.table) - (1 if retiring is not None else 0)
+            if rec.id in self.table and rec.id != retiring:
+                reuse = True
+                ovf = staying >= self.outstanding
+                self.table[rec.id] = expected
+            else:
+                if retiring is not None:
+                    del self.table[retiring]
+                    retiring = None
+                if staying >= self.outstanding:
+                    ovf = True
+                else:
+                    self.table[rec.id] = expected
+        if retiring is not None:
+            del self.table[retiring]
+        self.retired = rec.rsp_id if (rec.rvalid and not orphan) else None
+        self.prev_retired = self.retired
+        if rec.req and rec.gnt and rec.we and (not raw_win_only or win_req):
+            self.history.insert(0, (rec.addr, rec.wdata))
+            del self.history[self.wr_track:]
+        return orphan, reuse, ovf, mismatch
+
+
+class CheckerBankModel:
+    """sp_checker_bank: raw and enabled fault vectors, sticky bits, counters, first fault."""
+
+    def __init__(self, outstanding=OUTSTANDING, wr_track=WR_TRACK, max_gnt_lat=MAX_GNT_LAT):
+        self.outstanding = outstanding
+        self.wr_track = wr_track
+        self.req_stable = ReqStableModel()
+        self.gnt_lat = GntLatModel(max_gnt_lat)
+        self.order = OrderModel(outstanding, wr_track)
+        self.reset()
+
+    def reset(self):
+        self.req_stable.reset()
+        self.gnt_lat.reset()
+        self.order.reset()
+        self.sticky = 0
+        self.counts = [0] * NUM_FAULTS
+        self.first = FirstFault()
+        self.fault_pin = False
+        self.raw = 0
+        self.fault = 0
+
+    def step(self, rec, cfg, ts, clear=False, sticky_clr=0):
+        """One E cycle: returns the enabled fault vector; the status is updated to the values
+        the bank's flops hold at the start of the next cycle."""
+        raw = 0
+        if self.req_stable.step(rec):
+            raw |= 1 << REQ_UNSTABLE
+        if self.gnt_lat.step(rec, cfg.gnt_limit):
+            raw |= 1 << GNT_TIMEOUT
+        win_req = 1 if cfg.win_lo <= rec.addr <= cfg.win_hi else 0
+        orphan, reuse, ovf, mismatch = self.order.step(rec, cfg.raw_win_only, win_req)
+        raw |= (orphan << ORPHAN_RSP) | (reuse << ID_REUSE) | (ovf << OUTSTANDING_OVF)
+        raw |= mismatch << RAW_MISMATCH
+        fault = raw & cfg.fault_en & FAULT_ALL
+        self.raw = raw
+        self.fault = fault
+
+        keep = FAULT_ALL & ~(sticky_clr & FAULT_ALL)
+        if clear:
+            keep = 0
+        self.sticky = (self.sticky & keep) | fault
+        for bit in range(NUM_FAULTS):
+            if clear:
+                self.counts[bit] = 0
+            if fault >> bit & 1:
+                self.counts[bit] = min(self.counts[bit] + 1, EVT_MAX)
+        if clear:
+            self.first = FirstFault()
+        if fault and not self.first.valid:
+            self.first = FirstFault(1, fault, ts & TS_MASK, rec.id & ID_MASK,
+                                    rec.rsp_id & ID_MASK, rec.addr & ADDR_MASK)
+        self.fault_pin = bool(self.sticky & cfg.fault_en)
+        return fault
+
+
+def _self_test():
+    from .config import Config
+    from .defs import TapRecord
+    cfg = Config.default()
+    bank = CheckerBankModel()
+
+    def step(**kw):
+        return bank.step(TapRecord(**kw), cfg, 0)
+
+    # A response in its own read's grant cycle is an orphan; the read is then outstanding.
+    assert step(req=1, gnt=1, we=1, addr=4, wdata=11) == 0
+    assert step(req=1, gnt=1, addr=4, id=2, rvalid=1, rsp_id=2) == 1 << ORPHAN_RSP
+    assert bank.order.hit_age == 0
+    assert step(rvalid=1, rsp_id=2, rdata=12) == 1 << RAW_MISMATCH
+    # Reuse in the response cycle and the cycle after is legal.
+    assert step(req=1, gnt=1, addr=4, id=3) == 0
+    assert step(req=1, gnt=1, addr=4, id=3, rvalid=1, rsp_id=3, rdata=11) == 0
+    assert step(rvalid=1, rsp_id=3, rdata=11) == 0
+    assert step(req=1, gnt=1, addr=4, id=3) == 0
+    assert step(req=1, gnt=1, addr=4, id=3) == 1 << ID_REUSE
+    # Grant limit: one fault at the L-th ungranted cycle.
+    cfg.gnt_limit = 3
+    faults = [step(req=1, addr=9) for _ in range(6)]
+    assert faults == [0, 0, 1 << GNT_TIMEOUT, 0, 0, 0]
+    assert bank.counts[GNT_TIMEOUT] == 1 and bank.first.fault == 1 << ORPHAN_RSP
+
+
+_self_test()

@@ -1,0 +1,364 @@
+// sp_trace_buf: capture control of the trace ring (IDLE/PRE/POST/DONE), pre-trigger window,
+// capture modes, free-running timestamp and readout. One record per E cycle, no back-pressure:
+// the record is assembled in E, captured straight into the RAM input flops and written in W.
+
+module sp_trace_buf
+  import survey_probe_pkg::*;
+#(
+    parameter int unsigned TRACE_DEPTH = SP_TRACE_DEPTH,
+    parameter bit          AUTO_ARM    = SP_AUTO_ARM
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    // verilator lint_off UNUSEDSIGNAL
+    // The record keeps the combined window bit only: not its request and response halves, nor
+    // ext_trig, which reaches the record through the fire mark.
+    input  tap_t                            tap_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic        [SP_NUM_FAULTS-1:0] fault_i,
+    input  logic                            fire_i,
+    input  logic        [   SP_STAGE_W-1:0] stage_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // The buffer reads only the pre-trigger count and the capture mode of the configuration.
+    input  cfg_t                            cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                            arm_i,
+    input  logic                            disarm_i,
+    output logic                            eval_o,
+    output buf_status_t                     status_o,
+    output logic                            done_o,
+    input  logic                            rd_req_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // Record indices are below TRACE_DEPTH; the upper bits of the 16-bit index are not needed.
+    input  logic        [     SP_POS_W-1:0] rd_index_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output rec_t                            rd_data_o
+);
+
+  localparam int unsigned PtrW = $clog2(TRACE_DEPTH);
+  localparam int unsigned CountW = SP_POS_W;  // counts reach TRACE_DEPTH itself
+  localparam logic [CountW-1:0] DepthCount = CountW'(TRACE_DEPTH);
+  localparam logic [PtrW-1:0] LastPos = PtrW'(TRACE_DEPTH - 1);
+
+  localparam bit DepthLegal = (TRACE_DEPTH >= 16) && (TRACE_DEPTH <= 32768)
+                              && ((TRACE_DEPTH & (TRACE_DEPTH - 1)) == 0);
+
+  if (!DepthLegal) begin : gen_bad_depth
+    $fatal(1, "sp_trace_buf: TRACE_DEPTH must be a power of two from 16 to 32768");
+  end
+  if ($bits(rec_t) != SP_REC_W) begin : gen_bad_record
+    $fatal(1, "sp_trace_buf: rec_t must be SP_REC_W bits");
+  end
+
+  // -------------------------------------------------------------------------------------------
+  // Capture state
+  // -------------------------------------------------------------------------------------------
+  capture_state_e state_q;
+  capture_state_e state_d;
+  logic           armed;  // PRE or POST: the ring is being written
+  logic           eval;
+  logic           qualify;
+  logic           cap_we;  // this E cycle's record is written
+  logic           first_fire;
+  logic           post_write;
+  logic           post_last;
+
+  assign armed  = (state_q == CAP_PRE) || (state_q == CAP_POST);
+  // The command cycle of ARM or DISARM is neither captured nor evaluated.
+  assign eval   = armed && !arm_i && !disarm_i;
+  assign eval_o = eval;
+
+  // Capture-mode qualification uses the tap flops and the fault vector only; the late fire
+  // joins at the final OR, because a fire cycle is written whatever the mode.
+  always_comb begin
+    unique case (cfg_i.capture_mode)
+      CAPMODE_ACTIVE: qualify = tap_i.req || tap_i.rvalid || (|fault_i);
+      CAPMODE_WINDOW: qualify = tap_i.win || (|fault_i);
+      // Reserved is rejected at commit; should it appear, nothing is lost.
+      CAPMODE_ALL, CAPMODE_RSVD: qualify = 1'b1;
+    endcase
+  end
+
+  assign cap_we     = eval && (qualify || fire_i);
+  assign first_fire = eval && fire_i && (state_q == CAP_PRE);
+  assign post_write = cap_we && (state_q == CAP_POST);
+
+  // -------------------------------------------------------------------------------------------
+  // Ring position and status. Every candidate next value is computed from flops in parallel;
+  // cap_we and first_fire (which carry fire_i) only select among them in front of the flops.
+  // -------------------------------------------------------------------------------------------
+  logic [    PtrW-1:0] wptr_q;
+  logic [    PtrW-1:0] wptr_d;
+  logic [    PtrW-1:0] wptr_inc;
+  logic                wptr_last;
+  logic                full_q;  // TRACE_DEPTH records or more written since ARM
+  logic                full_d;
+  logic [  CountW-1:0] valid_q;
+  logic [  CountW-1:0] valid_d;
+  logic [    PtrW-1:0] oldest_q;
+  logic [    PtrW-1:0] oldest_d;
+  logic                triggered_q;
+  logic                triggered_d;
+  logic [    PtrW-1:0] trig_index_q;
+  logic [    PtrW-1:0] trig_index_d;
+  logic [    PtrW-1:0] post_left_q;  // post-trigger records still to write in POST
+  logic [    PtrW-1:0] post_left_d;
+  logic [SP_POS_W-1:0] pre_records;  // P = max(pre_count, 1), at most TRACE_DEPTH
+  logic [    PtrW-1:0] post_records;  // TRACE_DEPTH - P
+  logic                post_none;  // P = TRACE_DEPTH: the trigger record is the newest
+
+  assign wptr_inc  = wptr_q + 1'b1;
+  assign wptr_last = (wptr_q == LastPos);
+  assign post_last = (post_left_q == PtrW'(1));
+
+  always_comb begin
+    if (cfg_i.pre_count == '0) begin
+      pre_records = SP_POS_W'(1);
+    end else if (32'(cfg_i.pre_count) >= TRACE_DEPTH) begin
+      pre_records = SP_POS_W'(TRACE_DEPTH);
+    end else begin
+      pre_records = cfg_i.pre_count;
+    end
+  end
+  assign post_records = PtrW'(SP_POS_W'(TRACE_DEPTH) - pre_records);
+  assign post_none    = (32'(pre_records) == TRACE_DEPTH);
+
+  always_comb begin
+    state_d      = state_q;
+    wptr_d       = wptr_q;
+    full_d       = full_q;
+    valid_d      = valid_q;
+    oldest_d     = oldest_q;
+    triggered_d  = triggered_q;
+    trig_index_d = trig_index_q;
+    post_left_d  = post_left_q;
+    done_o       = 1'b0;
+
+    if (arm_i) begin
+      // ARM from any state restarts the window; it wins over a DISARM in the same cycle.
+      state_d      = CAP_PRE;
+      wptr_d       = '0;
+      full_d       = 1'b0;
+      valid_d      = '0;
+      oldest_d     = '0;
+      triggered_d  = 1'b0;
+      trig_index_d = '0;
+    end else if (disarm_i) begin
+      if (armed) begin
+        state_d = CAP_DONE;
+        done_o  = 1'b1;
+      end
+    end else begin
+      if (cap_we) begin
+        wptr_d   = wptr_inc;
+        full_d   = full_q || wptr_last;
+        valid_d  = full_q ? DepthCount : CountW'(wptr_q) + 1'b1;
+        // Once the ring is full the oldest record is the next one to be overwritten.
+        oldest_d = (full_q || wptr_last) ? wptr_inc : '0;
+      end
+      if (first_fire) begin
+        triggered_d  = 1'b1;
+        // The trigger record's index: its position while the ring is not full, else the
+        // newest of a full ring.
+        trig_index_d = full_q ? LastPos : wptr_q;
+        post_left_d  = post_records;
+        if (post_none) begin
+          state_d = CAP_DONE;
+          done_o  = 1'b1;
+        end else begin
+          state_d = CAP_POST;
+        end
+      end
+      if (post_write) begin
+        post_left_d = post_left_q - 1'b1;
+        // A write into a full ring drops the oldest record, so the trigger moves one closer.
+        if (full_q) begin
+          trig_index_d = trig_index_q - 1'b1;
+        end
+        if (post_last) begin
+          state_d = CAP_DONE;
+          done_o  = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= AUTO_ARM ? CAP_PRE : CAP_IDLE;
+      wptr_q       <= '0;
+      full_q       <= 1'b0;
+      valid_q      <= '0;
+      oldest_q     <= '0;
+      triggered_q  <= 1'b0;
+      trig_index_q <= '0;
+      post_left_q  <= '0;
+    end else begin
+      state_q      <= state_d;
+      wptr_q       <= wptr_d;
+      full_q       <= full_d;
+      valid_q      <= valid_d;
+      oldest_q     <= oldest_d;
+      triggered_q  <= triggered_d;
+      trig_index_q <= trig_index_d;
+      post_left_q  <= post_left_d;
+    end
+  end
+
+  // Free-running timestamp: a record carries the value of its E cycle.
+  logic [SP_TS_W-1:0] ts_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ts_q <= '0;
+    end else begin
+      ts_q <= ts_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    status_o             = '0;
+    status_o.state       = state_q;
+    status_o.valid_count = valid_q;
+    status_o.oldest      = SP_POS_W'(oldest_q);
+    status_o.wptr        = SP_POS_W'(wptr_q);
+    status_o.trig_index  = SP_POS_W'(trig_index_q);
+    status_o.triggered   = triggered_q;
+    status_o.ts          = ts_q;
+  end
+
+  // -------------------------------------------------------------------------------------------
+  // Record assembly and the RAM input flops
+  // -------------------------------------------------------------------------------------------
+  rec_t rec;
+
+  always_comb begin
+    rec        = '0;
+    rec.ts     = ts_q;
+    rec.win    = tap_i.win;
+    rec.stage  = stage_i;
+    rec.trig   = fire_i;
+    rec.fault  = fault_i;
+    rec.rsp_id = tap_i.rsp_id;
+    rec.rdata  = tap_i.rdata;
+    rec.id     = tap_i.id;
+    rec.wdata  = tap_i.wdata;
+    rec.addr   = tap_i.addr;
+    rec.rvalid = tap_i.rvalid;
+    rec.gnt    = tap_i.gnt;
+    rec.we     = tap_i.we;
+    rec.req    = tap_i.req;
+  end
+
+  // Capture writes and readout reads share one RAM port and never meet on it. A write needs
+  // eval, so PRE or POST; a read is taken only in IDLE or DONE. The slave refuses a trace read
+  // whose S1 cycle sees PRE or POST, and ARM acts in its own S1 cycle with eval low. So a read
+  // accepted before ARM loads the input flops at the end of its S1 cycle, at the latest the
+  // cycle before ARM, and clocks the macro at the latest at the end of ARM's command cycle; the
+  // first capture write loads the flops at the end of the first E cycle after ARM and clocks
+  // the macro one cycle later. A read request in PRE or POST breaks that contract: it is
+  // dropped, so capture loses nothing, and an assertion flags it.
+  logic                rd_en;
+  logic [    PtrW-1:0] rd_pos;
+  logic                ram_en_q;
+  logic                ram_we_q;
+  logic [    PtrW-1:0] ram_addr_q;
+  logic [SP_REC_W-1:0] ram_wdata_q;
+  logic [SP_REC_W-1:0] ram_rdata;
+
+  assign rd_en  = rd_req_i && !armed;
+  assign rd_pos = oldest_q + rd_index_i[PtrW-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_en_q <= 1'b0;
+      ram_we_q <= 1'b0;
+    end else begin
+      ram_en_q <= cap_we || rd_en;
+      ram_we_q <= cap_we;
+    end
+  end
+
+  // The address follows the state, not the late write enable: PRE and POST address the write
+  // pointer, IDLE and DONE the readout position. The record is loaded every cycle.
+  always_ff @(posedge clk_i) begin
+    ram_addr_q  <= armed ? wptr_q : rd_pos;
+    ram_wdata_q <= rec;
+  end
+
+  sp_trace_ram #(
+      .WIDTH(SP_REC_W),
+      .DEPTH(TRACE_DEPTH)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .en_i   (ram_en_q),
+      .we_i   (ram_we_q),
+      .addr_i (ram_addr_q),
+      .wdata_i(ram_wdata_q),
+      .rdata_o(ram_rdata)
+  );
+
+  assign rd_data_o = rec_t'(ram_rdata);
+
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET
+  // Assertions sample rst_ni at the clock for disable iff; that is no synchronous reset logic.
+  // Backs up the elaboration check in builds that turn elaboration errors into warnings.
+  a_depth_legal :
+  assert property (@(posedge clk_i) DepthLegal);
+  a_state_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(state_q));
+  // IDLE is left by ARM only and never re-entered.
+  a_idle_not_reentered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q != CAP_IDLE) |=>
+      (state_q != CAP_IDLE));
+  if (AUTO_ARM) begin : gen_auto_arm_asserts
+    a_no_idle_with_auto_arm :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != CAP_IDLE);
+  end
+  a_eval_needs_armed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) eval_o |-> armed);
+
+  // Counts and positions stay inside the ring and agree with the write pointer.
+  a_valid_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q <= DepthCount);
+  a_valid_matches_wptr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q == (full_q ? DepthCount : CountW'(wptr_q)));
+  a_oldest_matches_wptr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) oldest_q == (full_q ? wptr_q : '0));
+  a_trig_index_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      triggered_q |-> (CountW'(trig_index_q) < valid_q));
+  a_post_has_trigger :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == CAP_POST) |-> triggered_q);
+
+  // In POST at least one post-trigger record remains, and the trigger record, the records
+  // after it and those still to go fit the ring (the window keeps P >= 1 before the trigger).
+  a_post_left_nonzero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == CAP_POST) |->
+      (post_left_q != '0));
+  a_post_left_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == CAP_POST) |->
+      ((32'(valid_q) - 32'(trig_index_q) + 32'(post_left_q)) <= TRACE_DEPTH));
+
+  // A capture write and a readout read never want the single port in the same cycle.
+  a_no_read_during_capture :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(cap_we && rd_req_i));
+  a_port_one_use :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(cap_we && rd_en));
+  a_write_only_when_armed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ram_en_q && ram_we_q) |-> $past(armed));
+
+  // done_o marks exactly the entries into DONE.
+  a_done_enters_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |=> (state_q == CAP_DONE));
+  a_done_entry_flagged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q != CAP_DONE) ##1
+      (state_q == CAP_DONE) |-> $past(
+      done_o
+  ));
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

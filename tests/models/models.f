@@ -1,0 +1,2 @@
+# Simulation models of hard macros; testbenches only, never synthesized.
+fakeram_256x128.sv

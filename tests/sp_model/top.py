@@ -1,0 +1,136 @@
+"""Whole-block model of survey-probe: the units composed in the order of one E cycle.
+
+step() takes the pins of one cycle and returns the outputs of the next cycle, the way the
+block's flops present them (Pipeline and latencies; Port protocols).
+"""
+
+from dataclasses import dataclass
+
+from . import defs
+from .checkers import CheckerBankModel
+from .defs import PortCycle
+from .seq import SeqModel
+from .shadow import ShadowModel
+from .slave import SlaveModel, SlaveRequest, SlaveResponse, irq_events
+from .tap import TapModel
+from .trace import TraceModel
+
+
+@dataclass
+class TopOutputs:
+    trig: int = 0
+    fault: int = 0
+    irq: int = 0
+    gnt: int = 0
+    rsp: SlaveResponse = None
+
+    def as_tuple(self):
+        rsp = self.rsp or SlaveResponse()
+        return (self.trig, self.fault, self.irq, self.gnt, rsp.rvalid, rsp.rdata, rsp.id,
+                rsp.err)
+
+
+@dataclass
+class CycleLog:
+    """What one E cycle did (for the bench's target measurements and cover points)."""
+    eval_: bool = False
+    fault: int = 0
+    fire: bool = False
+    stage: int = 0
+    idle_before: bool = True
+    idle_next: bool = True
+    written: object = None
+    landed: bool = False
+    rejected: bool = False
+    done: bool = False
+    slave_kind: str = ""
+    slave_error: int = 0
+    ts: int = 0
+
+
+class SurveyProbeModel:
+    """The whole block at the default widths; non-default depth, stages, limits and AUTO_ARM
+    are taken as parameters."""
+
+    def __init__(self, outstanding=defs.OUTSTANDING, wr_track=defs.WR_TRACK,
+                 trace_depth=defs.TRACE_DEPTH, trig_stages=defs.TRIG_STAGES,
+                 max_gnt_lat=defs.MAX_GNT_LAT, auto_arm=defs.AUTO_ARM):
+        self.trace_depth = trace_depth
+        self.trig_stages = trig_stages
+        self.max_gnt_lat = max_gnt_lat
+        self.auto_arm = auto_arm
+        self.tap = TapModel()
+        self.bank = CheckerBankModel(outstanding, wr_track, max_gnt_lat)
+        self.seq = SeqModel(trig_stages)
+        self.trace = TraceModel(trace_depth, auto_arm)
+        self.shadow = ShadowModel(trace_depth, trig_stages, max_gnt_lat)
+        self.slave = SlaveModel(outstanding=outstanding, wr_track=wr_track,
+                                trace_depth=trace_depth, trig_stages=trig_stages,
+                                max_gnt_lat=max_gnt_lat, auto_arm=auto_arm)
+        self.reset()
+
+    def reset(self):
+        """rst_ni low: every control flop to its reset value; outputs low."""
+        self.tap.reset()
+        self.bank.reset()
+        self.seq.reset()
+        self.trace.reset()
+        self.shadow.reset()
+        self.slave.reset()
+        self.port_prev = PortCycle()
+        self.trig_pin = 0
+        self.last = CycleLog()
+
+    def hold_reset(self, port):
+        """A cycle with rst_ni low at its closing edge: the tap's data flops still load, its
+        control flops (req, gnt, rvalid, trig_i) stay 0."""
+        self.reset()
+        self.port_prev = PortCycle(req=0, we=port.we, addr=port.addr, wdata=port.wdata,
+                                   id=port.id, gnt=0, rvalid=0, rdata=port.rdata,
+                                   rsp_id=port.rsp_id, trig_in=0)
+
+    def outputs(self):
+        """The outputs in the current cycle."""
+        return TopOutputs(trig=self.trig_pin, fault=1 if self.bank.fault_pin else 0,
+                          irq=self.slave.irq_pin, gnt=self.slave.gnt, rsp=self.slave.out)
+
+    def step(self, port, slv_req=None):
+        """One cycle with rst_ni high at its closing edge.
+
+        port: PortCycle of the watched pins in this cycle (trig_in = trig_i).
+        slv_req: (req, we, addr, wdata, id) on the slave pins in this cycle, or None.
+        Returns the CycleLog of the E cycle evaluated in this cycle."""
+        log = CycleLog()
+        act = self.slave.decode(self)
+        cfg = self.shadow.active
+        log.ts = self.trace.ts
+        eval_ = self.trace.eval_(act.arm, act.disarm)
+        rec = self.tap.step(self.port_prev, cfg)
+        fault = self.bank.step(rec, cfg, self.trace.ts, act.clear, act.sticky_clr)
+        stage = self.seq.stage
+        log.idle_before = self.seq.idle
+        fire, idle_next = self.seq.step(rec, fault, cfg, eval_, act.sw_trig, act.arm,
+                                        act.clear, self.trace.ts)
+        written = self.trace.step(rec, fault, fire, stage, cfg, act.arm, act.disarm)
+        done = self.trace.done_event
+        landed, rejected = self.shadow.step(act.commit, act.cancel, act.clear, idle_next)
+        accepted = None
+        if slv_req is not None and slv_req[0] and self.slave.gnt:
+            accepted = SlaveRequest(we=slv_req[1], addr=slv_req[2], wdata=slv_req[3],
+                                    id=slv_req[4])
+        self.slave.finish(act, irq_events(fault, fire, done, landed, rejected), accepted)
+        self.trig_pin = 1 if fire else 0
+        self.port_prev = port
+        log.eval_ = eval_
+        log.fault = fault
+        log.fire = fire
+        log.stage = stage
+        log.idle_next = idle_next
+        log.written = written
+        log.landed = landed
+        log.rejected = rejected
+        log.done = done
+        log.slave_kind = act.kind
+        log.slave_error = act.error
+        self.last = log
+        return log

@@ -1,0 +1,1050 @@
+"""cocotb tests of survey_probe: register map, slave errors, the whole block in lockstep with
+the model, the three targets, the requirements' corner cases, AUTO_ARM, reset."""
+
+import random
+
+import cocotb
+from cocotb_coverage.coverage import CoverPoint, coverage_db
+
+from sp_model import defs
+from sp_model.config import Config, StageCfg, cfg_read, mapped_offsets
+from sp_model.defs import (CTRL_GNT, CTRL_HANDSHAKE, CTRL_REQ, CTRL_RVALID, CTRL_TRIG_IN,
+                           CTRL_WE, CTRL_WIN, RECORD_WORDS, TRACE_DEPTH, PortCycle,
+                           unpack_record)
+from top_agents import FAULT_KINDS
+from top_bench import TRACE_BASE, TopBench, WatchdogError
+
+# ------------------------------------------------------------------------------------ constants
+# Reset values straight from the register map (independent of the model).
+RESET_IDENT = {
+    defs.REG_MAGIC: 0x5350_5242,
+    defs.REG_VERSION: 0x0001_0000,
+    defs.REG_PARAM_WIDTHS: 16 | (32 << 8) | (3 << 16) | (16 << 24),
+    defs.REG_PARAM_COUNTS: 8 | (8 << 8) | (4 << 16) | (4 << 24),
+    defs.REG_PARAM_DEPTH: 1024,
+    defs.REG_PARAM_GNT: 64 | (1 << 16) | (28 << 24),
+    defs.REG_PARAM_TRACE_BASE: 0x1000,
+}
+RESET_ZERO = [defs.REG_COMMAND, defs.REG_IRQ_ENABLE, defs.REG_IRQ_PENDING,
+              defs.REG_TRACE_OLDEST, defs.REG_TRACE_TRIG, defs.REG_TRIG_COUNT,
+              defs.REG_TRIG_TS, defs.REG_COMMIT_STATUS, defs.REG_COMMIT_COUNT,
+              defs.REG_FAULT_STICKY, defs.REG_FF_INFO, defs.REG_FF_TS, defs.REG_FF_ID,
+              defs.REG_FF_ADDR, defs.REG_SERR_INFO, defs.REG_SERR_ADDR] + \
+    [defs.REG_FAULT_COUNT0 + k for k in range(6)]
+
+
+def reset_cfg_words():
+    """Configuration region at reset, offset -> value, from the register map."""
+    words = {0x00: (0x3F << 8) | (1 << 16), 0x01: 512, 0x02: 64, 0x03: 0, 0x04: 0xFFFF}
+    for k in range(4):
+        base = 0x10 + 0x10 * k
+        for w in range(8):
+            words[base + w] = 0
+        words[base + 1] = 1
+    words[0x10] = 0x3F << 16
+    return words
+
+
+UNMAPPED_READS = [0x007, 0x00F, 0x013, 0x01F, 0x02A, 0x02F, 0x03E, 0x042, 0x0FF, 0x105,
+                  0x10F, 0x118, 0x14F, 0x150, 0x1FF, 0x205, 0x2FF, 0x300, 0x0FFF, 0x2000,
+                  0xFFFF]
+RO_WRITES = [defs.REG_MAGIC, defs.REG_PARAM_TRACE_BASE, defs.REG_CAPTURE, defs.REG_COMMIT_COUNT,
+             defs.REG_FF_INFO, defs.REG_FF_ADDR, defs.REG_FAULT_COUNT0 + 5, defs.REG_SERR_INFO,
+             defs.REG_SERR_ADDR, defs.REG_CFG_ACTIVE_BASE, defs.REG_CFG_ACTIVE_BASE + 0x17,
+             TRACE_BASE, TRACE_BASE + 0xFFF]
+
+HS_READ = (1 << CTRL_REQ) | (1 << CTRL_GNT) | (1 << CTRL_HANDSHAKE)
+HS_MASK = HS_READ | (1 << CTRL_WE)
+HS_WRITE = HS_READ | (1 << CTRL_WE)
+
+SERR_NAMES = {1: "RD_UNMAPPED", 2: "RD_TRACE_RUNNING", 3: "RD_TRACE_RANGE", 4: "WR_UNMAPPED",
+              5: "WR_READ_ONLY", 6: "WR_STAGED_LOCKED", 7: "WR_BAD_COMMAND"}
+
+
+@CoverPoint("top.slave_error", xf=lambda cause: cause, bins=list(range(1, 8)))
+def cover_slave_error(cause):
+    pass
+
+
+@CoverPoint("top.reject_reason", xf=lambda reason: reason, bins=list(range(1, 7)))
+def cover_reject(reason):
+    pass
+
+
+@CoverPoint("top.fault_kind_fired", xf=lambda kind: kind, bins=list(FAULT_KINDS))
+def cover_fault_fire(kind):
+    pass
+
+
+def require_coverage(name):
+    item = coverage_db[name]
+    if item.coverage != item.size:
+        missing = [b for b, hits in item.detailed_coverage.items() if not hits]
+        raise AssertionError(f"cover point {name}: bins not hit: {missing}")
+
+
+# ------------------------------------------------------------------------------------ configs
+def stage_write_to(addr):
+    return StageCfg(ctrl_mask=HS_MASK, ctrl_value=HS_WRITE, addr_mask=0xFFFF, addr_value=addr,
+                    repeat_count=1)
+
+
+def stage_read_id(addr, ident):
+    return StageCfg(ctrl_mask=HS_MASK, ctrl_value=HS_READ, addr_mask=0xFFFF, addr_value=addr,
+                    id_mask=7, id_value=ident, repeat_count=1)
+
+
+def stage_always():
+    return StageCfg(repeat_count=1)
+
+
+def stage_never():
+    return StageCfg(invert=1, repeat_count=1)
+
+
+def make_cfg(stages, pre_count=512, capture_mode=0, gnt_limit=64):
+    cfg = Config.default()
+    for k, stage in enumerate(stages):
+        cfg.stages[k] = stage
+    cfg.stage_count = len(stages)
+    cfg.pre_count = pre_count
+    cfg.capture_mode = capture_mode
+    cfg.gnt_limit = gnt_limit
+    return cfg
+
+
+def write_port(addr, data=0x1234_5678, ident=0):
+    return PortCycle(req=1, we=1, addr=addr, wdata=data, id=ident, gnt=1)
+
+
+def read_port(addr, ident):
+    return PortCycle(req=1, we=0, addr=addr, wdata=0, id=ident, gnt=1)
+
+
+def response_port(ident, data):
+    return PortCycle(rvalid=1, rsp_id=ident, rdata=data)
+
+
+def idle_port():
+    return PortCycle()
+
+
+async def new_bench(dut, name, seed, budget, auto_arm=1):
+    bench = TopBench(dut, name, seed, budget, auto_arm=auto_arm)
+    await bench.start()
+    return bench
+
+
+async def expect_error(bench, op_or_addr, cause, write_data=None):
+    """One bad access: error response for a read, the cause in the log (count + 1)."""
+    info_before = await bench.read_value(defs.REG_SERR_INFO)
+    if write_data is None:
+        op = await bench.read(op_or_addr)
+        if not op.err or op.rdata != 0:
+            bench.fail(f"read of {op_or_addr:#x}: expected an error response with rdata 0, got "
+                       f"err {op.err} rdata {op.rdata:#x}")
+    else:
+        await bench.write(op_or_addr, write_data)
+    info = await bench.read_value(defs.REG_SERR_INFO)
+    count_before = info_before >> 16
+    if (info >> 16) != min(count_before + 1, 0xFFFF):
+        bench.fail(f"{SERR_NAMES[cause]} at {op_or_addr:#x}: error count {info >> 16}, "
+                   f"expected {count_before + 1}")
+    if count_before == 0:
+        if info & 7 != cause:
+            bench.fail(f"first logged cause {info & 7}, expected {cause} ({SERR_NAMES[cause]})")
+        addr = await bench.read_value(defs.REG_SERR_ADDR)
+        if addr != op_or_addr:
+            bench.fail(f"first logged address {addr:#x}, expected {op_or_addr:#x}")
+    cover_slave_error(cause)
+
+
+async def clear_log(bench):
+    await bench.command(defs.CMD_CLEAR)
+    await bench.settle()
+
+
+async def quiesce(bench):
+    """Stop the watched-port traffic and let outstanding reads drain."""
+    bench.mon.enabled = False
+    bench.mon.pending.clear()
+    await bench.run_until(lambda: not bench.mon.outstanding and bench.mon.cur is None
+                          and not bench.mon.script, 2000, "watched port drained")
+    await bench.run(4)
+
+
+# ------------------------------------------------------------------------------------ tests
+@cocotb.test()
+async def reset_values(dut):
+    """Every register read at reset: identification, zeros, capture status, both configuration
+    copies; a trace read while AUTO_ARM capture runs is refused."""
+    bench = await new_bench(dut, "reset_values", 11, 4000)
+    for addr, value in RESET_IDENT.items():
+        got = await bench.read_value(addr)
+        if got != value:
+            bench.fail(f"register {addr:#x} at reset: {got:#x}, expected {value:#x}")
+    for addr in RESET_ZERO:
+        got = await bench.read_value(addr)
+        if got != 0:
+            bench.fail(f"register {addr:#x} at reset: {got:#x}, expected 0")
+    # Capture runs from reset (AUTO_ARM): PRE, one record per cycle, timestamp from 0.
+    for addr in (defs.REG_CAPTURE, defs.REG_TRACE_VALID, defs.REG_TRACE_WPTR,
+                 defs.REG_TIMESTAMP):
+        op = await bench.read(addr)
+        elapsed = op.s1 - bench.release_cycle
+        expected = {defs.REG_CAPTURE: defs.CAP_PRE, defs.REG_TRACE_VALID: elapsed,
+                    defs.REG_TRACE_WPTR: elapsed, defs.REG_TIMESTAMP: elapsed}[addr]
+        if op.err or op.rdata != expected:
+            bench.fail(f"register {addr:#x} read in S1 cycle {op.s1}: {op.rdata:#x} err "
+                       f"{op.err}, expected {expected:#x}")
+    words = reset_cfg_words()
+    for base in (defs.REG_CFG_STAGED_BASE, defs.REG_CFG_ACTIVE_BASE):
+        ops = await bench.read_many([base + off for off in sorted(words)])
+        for op, off in zip(ops, sorted(words)):
+            if op.err or op.rdata != words[off]:
+                bench.fail(f"configuration word {base + off:#x} at reset: {op.rdata:#x} err "
+                           f"{op.err}, expected {words[off]:#x}")
+    op = await bench.read(TRACE_BASE)
+    if not op.err:
+        bench.fail("trace read in PRE after reset returned data, expected an error response")
+    if dut.irq_o.value != 0 or dut.fault_o.value != 0 or dut.trig_o.value != 0:
+        bench.fail("an output is high after reset with nothing enabled")
+
+
+@cocotb.test()
+async def register_access(dut):
+    """RW, RO, W1C and WO access kinds; staged configuration read-back with reserved bits."""
+    bench = await new_bench(dut, "register_access", 12, 20000)
+    rng = bench.rng
+    # RW: interrupt enables, 6 bits.
+    for value, expected in ((0xFFFF_FFFF, 0x3F), (0x15, 0x15), (0, 0)):
+        await bench.write(defs.REG_IRQ_ENABLE, value)
+        got = await bench.read_value(defs.REG_IRQ_ENABLE)
+        if got != expected:
+            bench.fail(f"IRQ_ENABLE wrote {value:#x} read {got:#x}, expected {expected:#x}")
+    # WO: the command register reads 0 without error.
+    op = await bench.read(defs.REG_COMMAND)
+    if op.err or op.rdata != 0:
+        bench.fail(f"COMMAND read: {op.rdata:#x} err {op.err}, expected 0 without error")
+    # RW staged copy, all ones: reserved bits read 0 (values from the register map).
+    all_ones = {0x00: 0x000F_3F13, 0x01: 0xFFFF, 0x02: 0xFFFF, 0x03: 0xFFFF, 0x04: 0xFFFF}
+    for k in range(4):
+        base = 0x10 + 0x10 * k
+        all_ones.update({base: 0x073F_7F7F, base + 1: 0xFFFF, base + 2: 0xFFFF,
+                         base + 3: 0xFFFF, base + 4: 0xFFFF, base + 5: 0xFFFF_FFFF,
+                         base + 6: 0xFFFF_FFFF, base + 7: 0x0707})
+    for off in sorted(all_ones):
+        bench.post_write(defs.REG_CFG_STAGED_BASE + off, 0xFFFF_FFFF)
+    await bench.settle()
+    ops = await bench.read_many([defs.REG_CFG_STAGED_BASE + off for off in sorted(all_ones)])
+    for op, off in zip(ops, sorted(all_ones)):
+        if op.err or op.rdata != all_ones[off]:
+            bench.fail(f"staged word {off:#x} after writing all ones: {op.rdata:#x}, expected "
+                       f"{all_ones[off]:#x}")
+    # Random values on every staged word, read back against the model; active unchanged.
+    for off in mapped_offsets():
+        bench.post_write(defs.REG_CFG_STAGED_BASE + off, rng.getrandbits(32))
+    await bench.settle()
+    await bench.read_many([defs.REG_CFG_STAGED_BASE + off for off in mapped_offsets()])
+    ops = await bench.read_many([defs.REG_CFG_ACTIVE_BASE + off for off in mapped_offsets()])
+    words = reset_cfg_words()
+    for op, off in zip(ops, mapped_offsets()):
+        if op.rdata != words[off]:
+            bench.fail(f"active word {off:#x} changed by staged writes: {op.rdata:#x}")
+    await bench.write_staged(Config.default())
+    # RO: writes dropped (value unchanged) and logged.
+    for addr in (defs.REG_MAGIC, defs.REG_PARAM_DEPTH, defs.REG_CFG_ACTIVE_BASE + 1):
+        before = await bench.read_value(addr)
+        await bench.write(addr, ~before & 0xFFFF_FFFF)
+        after = await bench.read_value(addr)
+        if after != before:
+            bench.fail(f"read-only {addr:#x} changed by a write: {before:#x} -> {after:#x}")
+    # W1C: fault sticky bits and interrupt pending bits.
+    bench.mon.enabled = True
+    bench.mon.inject("ORPHAN_RSP")
+    bench.mon.inject("ID_REUSE")
+    await bench.run_until(lambda: not bench.mon.pending, 500, "fault injections")
+    await quiesce(bench)
+    sticky = await bench.read_value(defs.REG_FAULT_STICKY)
+    want = (1 << defs.ORPHAN_RSP) | (1 << defs.ID_REUSE)
+    if sticky & want != want:
+        bench.fail(f"sticky bits {sticky:#x} after ORPHAN_RSP and ID_REUSE")
+    await bench.write(defs.REG_FAULT_STICKY, 1 << defs.ORPHAN_RSP)
+    sticky2 = await bench.read_value(defs.REG_FAULT_STICKY)
+    if sticky2 != sticky & ~(1 << defs.ORPHAN_RSP):
+        bench.fail(f"W1C of ORPHAN_RSP: sticky {sticky:#x} -> {sticky2:#x}")
+    pending = await bench.read_value(defs.REG_IRQ_PENDING)
+    want = (1 << defs.IRQ_FAULT) | (1 << defs.IRQ_TRIGGER) | (1 << defs.IRQ_SLAVE_ERROR)
+    if pending & want != want:
+        bench.fail(f"pending causes {pending:#x}, expected at least {want:#x}")
+    await bench.write(defs.REG_IRQ_ENABLE, 1 << defs.IRQ_TRIGGER)
+    await bench.run(3)
+    if int(dut.irq_o.value) != 1:
+        bench.fail("irq_o low with TRIGGER pending and enabled")
+    await bench.write(defs.REG_IRQ_PENDING, 0)
+    await bench.run(3)
+    if int(dut.irq_o.value) != 1:
+        bench.fail("irq_o fell after writing 0 to IRQ_PENDING")
+    await bench.write(defs.REG_IRQ_PENDING, 1 << defs.IRQ_TRIGGER)
+    await bench.run(3)
+    if int(dut.irq_o.value) != 0:
+        bench.fail("irq_o high after W1C of the only enabled pending cause")
+    got = await bench.read_value(defs.REG_IRQ_PENDING)
+    if got != pending & ~(1 << defs.IRQ_TRIGGER):
+        bench.fail(f"IRQ_PENDING after W1C: {got:#x}")
+    # CLEAR: sticky, counters, first fault, trigger count, error log; not pending bits.
+    await bench.command(defs.CMD_CLEAR)
+    await bench.settle()
+    for addr in (defs.REG_FAULT_STICKY, defs.REG_FF_INFO, defs.REG_FAULT_COUNT0 + 1,
+                 defs.REG_TRIG_COUNT, defs.REG_SERR_INFO, defs.REG_COMMIT_COUNT):
+        got = await bench.read_value(addr)
+        if got != 0:
+            bench.fail(f"register {addr:#x} after CLEAR: {got:#x}, expected 0")
+    got = await bench.read_value(defs.REG_IRQ_PENDING)
+    if got == 0:
+        bench.fail("CLEAR cleared the interrupt pending bits")
+
+
+@cocotb.test()
+async def slave_errors(dut):
+    """Every slave error case, the error log (first cause and address, count) and the
+    SLAVE_ERROR interrupt."""
+    bench = await new_bench(dut, "slave_errors", 13, 30000)
+    await bench.write(defs.REG_IRQ_ENABLE, 1 << defs.IRQ_SLAVE_ERROR)
+    for addr in UNMAPPED_READS:
+        await expect_error(bench, addr, defs.SERR_RD_UNMAPPED)
+        if addr == UNMAPPED_READS[0]:
+            await bench.run(2)
+            if int(dut.irq_o.value) != 1:
+                bench.fail("irq_o low after a logged error with SLAVE_ERROR enabled")
+    await clear_log(bench)
+    # Trace read while capture runs (AUTO_ARM: PRE).
+    await expect_error(bench, TRACE_BASE + 5, defs.SERR_RD_TRACE_RUNNING)
+    await clear_log(bench)
+    # Trace read at and beyond the valid count, after DISARM.
+    await bench.command(defs.CMD_DISARM)
+    await bench.settle()
+    valid = await bench.read_value(defs.REG_TRACE_VALID)
+    await expect_error(bench, TRACE_BASE + valid * RECORD_WORDS, defs.SERR_RD_TRACE_RANGE)
+    await expect_error(bench, TRACE_BASE + valid * RECORD_WORDS + 3, defs.SERR_RD_TRACE_RANGE)
+    await expect_error(bench, TRACE_BASE + TRACE_DEPTH * RECORD_WORDS - 1,
+                       defs.SERR_RD_TRACE_RANGE)
+    op = await bench.read(TRACE_BASE + (valid - 1) * RECORD_WORDS)
+    if op.err:
+        bench.fail("read of the newest valid record returned an error")
+    await clear_log(bench)
+    # Unmapped writes.
+    for addr in (0x007, 0x013, 0x02A, 0x042, 0x105, 0x118, 0x300, 0x2000, 0xFFFF):
+        await expect_error(bench, addr, defs.SERR_WR_UNMAPPED, write_data=0xFFFF_FFFF)
+    await clear_log(bench)
+    # Read-only writes.
+    for addr in RO_WRITES:
+        await expect_error(bench, addr, defs.SERR_WR_READ_ONLY, write_data=0x5A5A_5A5A)
+    await clear_log(bench)
+    # Bad command codes.
+    for code in (0, 7, 8, 15, 0xFFF0):
+        await expect_error(bench, defs.REG_COMMAND, defs.SERR_WR_BAD_COMMAND, write_data=code)
+    await clear_log(bench)
+    # Staged write while a commit is pending: hold the sequencer in stage 1.
+    cfg = make_cfg([stage_write_to(0x0100), stage_never()])
+    await bench.commit(cfg)
+    await bench.arm()
+    await bench.settle()
+    bench.mon.run_script([write_port(0x0100)])
+    await bench.run(4)
+    pending_cfg = cfg.copy()
+    pending_cfg.pre_count = 100
+    await bench.commit(pending_cfg)
+    await bench.settle()
+    status = await bench.read_value(defs.REG_COMMIT_STATUS)
+    if status & 7 != defs.COMMIT_PENDING:
+        bench.fail(f"commit status {status:#x}, expected PENDING while in stage 1")
+    await expect_error(bench, defs.REG_CFG_STAGED_BASE + defs.CFG_WIN_LO,
+                       defs.SERR_WR_STAGED_LOCKED, write_data=0x1234)
+    await expect_error(bench, defs.REG_CFG_STAGED_BASE + 0x10, defs.SERR_WR_STAGED_LOCKED,
+                       write_data=0x1234)
+    got = await bench.read_value(defs.REG_CFG_STAGED_BASE + defs.CFG_WIN_LO)
+    if got != 0:
+        bench.fail(f"locked staged write changed WIN_LO to {got:#x}")
+    await bench.command(defs.CMD_CANCEL)
+    await bench.settle()
+    status = await bench.read_value(defs.REG_COMMIT_STATUS)
+    if status & 7 != defs.COMMIT_CANCELLED:
+        bench.fail(f"commit status {status:#x} after CANCEL, expected CANCELLED")
+    await bench.write(defs.REG_CFG_STAGED_BASE + defs.CFG_WIN_LO, 0x1234)
+    got = await bench.read_value(defs.REG_CFG_STAGED_BASE + defs.CFG_WIN_LO)
+    if got != 0x1234:
+        bench.fail(f"staged write after CANCEL not taken: {got:#x}")
+    # Error count: several errors, first cause kept, count saturation not reached.
+    await clear_log(bench)
+    for addr in (0x007, 0x008, 0x009):
+        bench.post_read(addr)
+    bench.post_write(0x000, 1)
+    await bench.settle()
+    info = await bench.read_value(defs.REG_SERR_INFO)
+    if info != (defs.SERR_RD_UNMAPPED | (4 << 16)):
+        bench.fail(f"SERR_INFO after 4 errors: {info:#x}")
+    addr = await bench.read_value(defs.REG_SERR_ADDR)
+    if addr != 0x007:
+        bench.fail(f"SERR_ADDR {addr:#x}, expected the first bad address 0x7")
+    pending = await bench.read_value(defs.REG_IRQ_PENDING)
+    if not pending >> defs.IRQ_SLAVE_ERROR & 1:
+        bench.fail("SLAVE_ERROR cause not pending")
+    await bench.write(defs.REG_IRQ_PENDING, 1 << defs.IRQ_SLAVE_ERROR)
+    await bench.run(3)
+    if int(dut.irq_o.value) != 0:
+        bench.fail("irq_o still high after W1C of SLAVE_ERROR")
+    require_coverage("top.slave_error")
+
+
+async def capture_and_check(bench, mode0=True):
+    status, records = await bench.readout()
+    recs = bench.check_capture(status, records, mode0=mode0)
+    return status, recs
+
+
+@cocotb.test()
+async def target_capture_no_loss(dut):
+    """Target: in capture mode 0 every cycle of long random traffic is in the ring, none
+    lost, bit-exact; three captures (a wrapped ring stopped by DISARM, a software trigger,
+    a fault trigger with P = 0)."""
+    bench = await new_bench(dut, "target_capture", 21, 60000)
+    bench.mon.enabled = True
+    bench.mon.p_trig = 0.05
+    await bench.run(50)
+    # (a) never fires; 1500 cycles wrap the ring; DISARM stops it.
+    await bench.commit(make_cfg([stage_never()], pre_count=512))
+    await bench.settle()
+    arm = await bench.arm()
+    await bench.run(1500)
+    disarm = await bench.command(defs.CMD_DISARM)
+    status, recs = await capture_and_check(bench)
+    if len(recs) != TRACE_DEPTH:
+        bench.fail(f"{len(recs)} records after 1500 armed cycles, expected {TRACE_DEPTH}")
+    last_port = bench.port_cycle_of(recs[-1].ts)
+    if last_port != disarm.s1 - 2:
+        bench.fail(f"newest record holds port cycle {last_port}, expected {disarm.s1 - 2} "
+                   "(the last E cycle before DISARM's command cycle)")
+    if status["oldest"] != status["wptr"] or status["trig"] != 0:
+        bench.fail(f"wrapped ring status {status}")
+    # (b) software trigger with P = 300.
+    await bench.commit(make_cfg([stage_never()], pre_count=300))
+    await bench.arm()
+    await bench.run(700)
+    sw = await bench.command(defs.CMD_SW_TRIGGER)
+    await bench.run_until(lambda: bench.model.trace.state == defs.CAP_DONE, 1000, "DONE")
+    status, recs = await capture_and_check(bench)
+    trig_index = status["trig"] & 0xFFFF
+    if trig_index != 299 or not status["trig"] >> 31:
+        bench.fail(f"software trigger with P=300: trigger index {status['trig']:#x}")
+    if bench.port_cycle_of(recs[trig_index].ts) != sw.s1 - 1 or not recs[trig_index].trig:
+        bench.fail("software-trigger record is not the command cycle's E cycle")
+    # (c) a fault fires with P = 0: the trigger record is the oldest.
+    await bench.commit(make_cfg([StageCfg(fault_mask=0x3F)], pre_count=0))
+    await bench.arm()
+    await bench.run(400)
+    bench.mon.inject("ORPHAN_RSP")
+    await bench.run_until(lambda: bench.model.trace.state == defs.CAP_DONE, 1500, "DONE")
+    status, recs = await capture_and_check(bench)
+    if status["trig"] != (1 << 31) or not recs[0].trig:
+        bench.fail(f"P=0: trigger index {status['trig']:#x}, expected 0 (the oldest)")
+    inj_cycle = [c for c, k in bench.mon.injected if k == "ORPHAN_RSP"][-1]
+    if bench.port_cycle_of(recs[0].ts) != inj_cycle:
+        bench.fail("P=0: the trigger record is not the injected fault's cycle")
+    dut._log.info("capture target: %d captures checked, %d cycles", bench.captures_checked,
+                  bench.cycle)
+
+
+@cocotb.test()
+async def target_trigger_latency(dut):
+    """Target: every fire's trig_o within 2 cycles of its event's port cycle, the event's
+    record in the ring with the trigger mark: each fault kind, trig_i, an address match."""
+    bench = await new_bench(dut, "target_trigger", 22, 60000)
+    bench.mon.enabled = True
+    await bench.commit(make_cfg([StageCfg(fault_mask=0x3F)], pre_count=1024))
+    for kind in FAULT_KINDS:
+        bench.clear_logs()
+        await bench.arm()
+        await bench.run(20)
+        bench.mon.inject(kind)
+        await bench.run_until(lambda: not bench.mon.pending, 2000, f"injection of {kind}")
+        inj = bench.mon.injected[-1][0]
+        await bench.run(6)
+        pulse = [c for c in bench.trig_pulses if c > inj]
+        if not pulse or not 0 < pulse[0] - inj <= 2:
+            bench.fail(f"{kind} injected in port cycle {inj}: trig_o pulses {pulse[:3]}, "
+                       "expected one within 2 cycles")
+        await bench.run_until(lambda: bench.model.trace.state == defs.CAP_DONE, 10, "DONE")
+        status, recs = await capture_and_check(bench)
+        newest = recs[-1]
+        bit = FAULT_KINDS.index(kind)
+        if bench.port_cycle_of(newest.ts) != inj or not newest.trig or not newest.fault >> bit & 1:
+            bench.fail(f"{kind}: the newest record (P = depth) is port cycle "
+                       f"{bench.port_cycle_of(newest.ts)} trig {newest.trig} fault "
+                       f"{newest.fault:#x}, expected port cycle {inj} with the mark")
+        cover_fault_fire(kind)
+    await quiesce(bench)
+    # trig_i as a comparator term, and an address match on a write.
+    await bench.commit(make_cfg([StageCfg(ctrl_mask=1 << CTRL_TRIG_IN,
+                                          ctrl_value=1 << CTRL_TRIG_IN)], pre_count=1024))
+    for script, what in (([PortCycle(trig_in=1)], "trig_i"),):
+        await bench.arm()
+        await bench.run(10)
+        start = bench.cycle
+        bench.mon.run_script(script)
+        await bench.run(5)
+        pulse = [c for c in bench.trig_pulses if c >= start]
+        if pulse != [start + 2]:
+            bench.fail(f"{what} in port cycle {start}: trig_o pulses {pulse}, expected "
+                       f"[{start + 2}]")
+        await capture_and_check(bench)
+    await bench.commit(make_cfg([stage_write_to(0x0108), stage_write_to(0x010C)],
+                                pre_count=1024))
+    await bench.arm()
+    await bench.run(10)
+    start = bench.cycle
+    bench.mon.run_script([write_port(0x0108), idle_port(), write_port(0x010C)])
+    await bench.run(6)
+    pulse = [c for c in bench.trig_pulses if c >= start]
+    if pulse != [start + 4]:
+        bench.fail(f"two-stage fire on port cycle {start + 2}: trig_o pulses {pulse}")
+    await capture_and_check(bench)
+    require_coverage("top.fault_kind_fired")
+    dut._log.info("fire latencies measured: %s", sorted(set(bench.fire_latencies)))
+
+
+async def hold_stage(bench, stage_index, addrs):
+    """Drive the writes that advance the sequencer from stage 0 to `stage_index`."""
+    bench.mon.run_script([write_port(a) for a in addrs[:stage_index]])
+    await bench.run(stage_index + 3)
+    if bench.model.seq.stage != stage_index:
+        bench.fail(f"sequencer in stage {bench.model.seq.stage}, expected {stage_index}")
+
+
+@cocotb.test()
+async def target_commit_latency(dut):
+    """Target: a commit applies within 1 cycle of the sequencer's next stage-0 cycle, while
+    idle, disarmed, and in every stage k (return by timeout and by fire)."""
+    bench = await new_bench(dut, "target_commit", 23, 60000)
+    addrs = [0x0100, 0x0104, 0x0108, 0x010C]
+    results = []
+    # Disarmed.
+    await bench.command(defs.CMD_DISARM)
+    latency = await bench.measure_commit(make_cfg([stage_never()], pre_count=10))
+    results.append(("disarmed", latency))
+    # Armed and idle.
+    await bench.arm()
+    latency = await bench.measure_commit(make_cfg([stage_never()], pre_count=11))
+    results.append(("idle", latency))
+    for stage_index in (1, 2, 3):
+        for exit_by in ("timeout", "fire"):
+            timeout = 60
+            stages = [stage_write_to(a) for a in addrs]
+            stages[stage_index].timeout = timeout if exit_by == "timeout" else 0
+            if exit_by == "timeout":
+                stages[stage_index] = StageCfg(invert=1, timeout=timeout)
+            old = make_cfg(stages, pre_count=1024)
+            await bench.commit(old)
+            await bench.arm()
+            await bench.settle()
+            await hold_stage(bench, stage_index, addrs)
+            new = make_cfg([stage_always()], pre_count=1000 + stage_index)
+            if exit_by == "fire":
+                # The rest of the sequence arrives while the commit is pending.
+                bench.mon.run_script([idle_port()] * 40 +
+                                     [write_port(a) for a in addrs[stage_index:]])
+            latency = await bench.measure_commit(new)
+            results.append((f"stage {stage_index} by {exit_by}", latency))
+            await bench.command(defs.CMD_DISARM)
+            await bench.settle()
+    dut._log.info("commit latencies: %s", results)
+
+
+@cocotb.test()
+async def corner_commit_stage2(dut):
+    """Corner: a commit while stage 2 is matched lands within one cycle of the return to
+    stage 0 (by fire), and no cycle is evaluated under a mix: the old sequence fires, the
+    new configuration's first cycle fires too."""
+    bench = await new_bench(dut, "corner_commit_stage2", 31, 20000)
+    addrs = [0x0100, 0x0104, 0x0108]
+    old = make_cfg([stage_write_to(a) for a in addrs], pre_count=1)
+    await bench.commit(old)
+    await bench.arm()
+    await bench.settle()
+    await hold_stage(bench, 2, addrs)
+    new = make_cfg([stage_always()], pre_count=512)
+    op = await bench.commit(new)
+    command = op.s1
+    await bench.run(10)
+    if bench.model.seq.stage != 2 or bench.trig_pulses and bench.trig_pulses[-1] > command:
+        bench.fail("commit did not wait in stage 2")
+    status = await bench.read_value(defs.REG_COMMIT_STATUS)
+    stage = (await bench.read_value(defs.REG_CAPTURE) >> 8) & 0xF
+    if status & 7 != defs.COMMIT_PENDING or stage != 2:
+        bench.fail(f"while stage 2 is matched: commit status {status:#x}, stage {stage}")
+    fire_port = bench.cycle
+    bench.mon.run_script([write_port(addrs[2])])
+    await bench.run(8)
+    pulses = [c for c in bench.trig_pulses if c > command]
+    # Old configuration fires on port cycle F (trig_o F+2); sequencer idle from F+2; the
+    # new configuration (every cycle fires) is evaluated from F+2: trig_o F+3 onwards.
+    expected = [fire_port + 2 + k for k in range(6)]
+    if pulses[:6] != expected:
+        bench.fail(f"fire in port cycle {fire_port}: trig_o pulses {pulses[:8]}, expected "
+                   f"{expected} (old fire, then the new configuration from the stage-0 cycle)")
+    status = await bench.read_value(defs.REG_COMMIT_STATUS)
+    if status & 7 != defs.COMMIT_LANDED:
+        bench.fail(f"commit status {status:#x} after the return to stage 0")
+    # By timeout, measured on the active copy.
+    await bench.command(defs.CMD_DISARM)
+    await bench.settle()
+    old2 = make_cfg([stage_write_to(addrs[0]), stage_write_to(addrs[1]),
+                     StageCfg(invert=1, timeout=30)], pre_count=1024)
+    await bench.commit(old2)
+    await bench.arm()
+    await bench.settle()
+    await hold_stage(bench, 2, addrs)
+    latency = await bench.measure_commit(make_cfg([stage_never()], pre_count=7))
+    dut._log.info("commit while stage 2 matched, return by timeout: latency %s", latency)
+
+
+@cocotb.test()
+async def corner_first_cycle_after_arm(dut):
+    """Corner: a trigger on the first cycle after arming fires; the ARM command cycle itself
+    is neither evaluated nor captured."""
+    bench = await new_bench(dut, "corner_first_cycle", 32, 20000)
+    await bench.commit(make_cfg([stage_write_to(0x0100)], pre_count=512))
+    await bench.settle()
+    for offset, should_fire in ((0, True), (-1, False)):
+        await bench.command(defs.CMD_DISARM)
+        await bench.settle()
+        bench.clear_logs()
+        op = bench.post_write(defs.REG_COMMAND, defs.CMD_ARM)
+        if offset == -1:
+            # The write on the port in the ARM handshake cycle: its E cycle is the ARM
+            # command cycle, which is not evaluated.
+            bench.mon.run_script([write_port(0x0100)])
+        await bench.run(1)
+        if not op.done:
+            bench.fail("ARM not accepted at once")
+        arm_cycle = op.s1
+        if offset == 0:
+            bench.mon.run_script([write_port(0x0100)])
+        event = arm_cycle + offset
+        await bench.run(6)
+        pulses = [c for c in bench.trig_pulses if c > arm_cycle]
+        if should_fire and pulses != [event + 2]:
+            bench.fail(f"write in port cycle {event} (ARM command cycle {arm_cycle}): trig_o "
+                       f"{pulses}, expected [{event + 2}]")
+        if not should_fire and pulses:
+            bench.fail(f"write in the ARM command cycle's E cycle fired: {pulses}")
+        await bench.command(defs.CMD_DISARM)
+        status, recs = await capture_and_check(bench)
+        first = recs[0]
+        if bench.port_cycle_of(first.ts) != arm_cycle:
+            bench.fail(f"first record holds port cycle {bench.port_cycle_of(first.ts)}, "
+                       f"expected {arm_cycle} (the first E cycle after ARM)")
+        if should_fire and (not first.trig or status["trig"] != 1 << 31):
+            bench.fail(f"first-cycle trigger: mark {first.trig} index {status['trig']:#x}")
+    # Software trigger in the cycle right after ARM.
+    bench.clear_logs()
+    arm = bench.post_write(defs.REG_COMMAND, defs.CMD_ARM)
+    sw = bench.post_write(defs.REG_COMMAND, defs.CMD_SW_TRIGGER)
+    await bench.settle(6)
+    pulses = [c for c in bench.trig_pulses if c > arm.s1]
+    if pulses != [sw.s1 + 1]:
+        bench.fail(f"SW_TRIGGER right after ARM: trig_o {pulses}, expected [{sw.s1 + 1}]")
+    await bench.command(defs.CMD_DISARM)
+    await capture_and_check(bench)
+
+
+@cocotb.test()
+async def corner_pre_equals_depth_wrap(dut):
+    """Corner: pre-trigger count equal to the depth, across a wrap: DONE at the trigger, the
+    trigger record the newest, all TRACE_DEPTH records before it, contiguous."""
+    bench = await new_bench(dut, "corner_pre_depth", 33, 30000)
+    bench.mon.enabled = True
+    await bench.commit(make_cfg([stage_read_id(0x8000, 5)], pre_count=TRACE_DEPTH))
+    bench.mon.addrs = [a for a in bench.mon.addrs if a != 0x8000]
+    await bench.arm()
+    await bench.run(1700)
+    await quiesce(bench)
+    start = bench.cycle
+    bench.mon.run_script([read_port(0x8000, 5), idle_port(), response_port(5, 0)])
+    await bench.run(5)
+    if bench.model.trace.state != defs.CAP_DONE:
+        bench.fail("P = depth: not DONE after the trigger")
+    status, recs = await capture_and_check(bench)
+    if len(recs) != TRACE_DEPTH or status["trig"] != (1 << 31) | (TRACE_DEPTH - 1):
+        bench.fail(f"P = depth: {len(recs)} records, trigger {status['trig']:#x}")
+    if bench.port_cycle_of(recs[-1].ts) != start or not recs[-1].trig:
+        bench.fail("P = depth: the newest record is not the trigger record")
+    if status["oldest"] != status["wptr"]:
+        bench.fail(f"P = depth across a wrap: oldest {status['oldest']} wptr {status['wptr']}")
+
+
+@cocotb.test()
+async def corner_id_reuse_trigger_readout(dut):
+    """Corner: an id reused the cycle after its response, alongside a trigger in the same
+    cycle as a readout request (register reads and trace reads at every alignment)."""
+    bench = await new_bench(dut, "corner_id_reuse", 34, 40000)
+    await bench.commit(make_cfg([stage_read_id(0x0110, 3)], pre_count=TRACE_DEPTH))
+    await bench.settle()
+    variants = [(k, reg) for k in (-1, 0, 1, 2, 3)
+                for reg in (defs.REG_TRIG_COUNT, defs.REG_CAPTURE, None)]
+    for offset, reg in variants:
+        await bench.arm()
+        await bench.settle(4)
+        start = bench.cycle
+        data_a = bench.rng.getrandbits(32)
+        # Read id 3 in start, answered in start+3; id 3 reused in start+4 (the cycle after
+        # its response) by the read that the trigger matches; answered in start+6.
+        bench.mon.run_script([read_port(0x0104, 3), idle_port(), idle_port(),
+                              response_port(3, data_a), read_port(0x0110, 3), idle_port(),
+                              response_port(3, 0x0BAD_F00D)])
+        event = start + 4
+        await bench.run(event + offset - bench.cycle)
+        valid_at_fire = event + 1 - bench.arm_cycles[-1]
+        addr = reg if reg is not None else TRACE_BASE + (valid_at_fire - 1) * RECORD_WORDS
+        op = bench.post_read(addr)
+        await bench.run(10)
+        if not op.done:
+            bench.fail("readout request not answered")
+        pulses = [c for c in bench.trig_pulses if c >= start]
+        if pulses != [event + 2]:
+            bench.fail(f"reuse read in port cycle {event}: trig_o {pulses}, expected "
+                       f"[{event + 2}]")
+        fire_e = event + 1
+        if reg == defs.REG_TRIG_COUNT and op.rdata != (1 if op.s1 > fire_e else 0):
+            bench.fail(f"TRIG_COUNT read in S1 {op.s1} (fire E cycle {fire_e}): {op.rdata}")
+        if reg is None:
+            if op.s1 <= fire_e:
+                if not op.err:
+                    bench.fail(f"trace read in S1 {op.s1}, capture running: no error")
+            else:
+                word0 = op.rdata
+                if op.err or word0 & 0x7 != 0x5 or (word0 >> 4) & 0xFFFF != 0x0110:
+                    bench.fail(f"trace read of the trigger record in S1 {op.s1}: "
+                               f"{word0:#x} err {op.err}")
+        sticky = await bench.read_value(defs.REG_FAULT_STICKY)
+        if sticky:
+            bench.fail(f"legal id reuse the cycle after its response raised faults {sticky:#x}")
+
+
+@cocotb.test()
+async def rejected_commits(dut):
+    """Every rejection reason: commit status and reason, sticky reject error, interrupt,
+    active copy unchanged and still working, staged copy kept."""
+    bench = await new_bench(dut, "rejected_commits", 41, 30000)
+    good = make_cfg([stage_write_to(0x0100)], pre_count=TRACE_DEPTH, gnt_limit=40)
+    await bench.commit(good)
+    await bench.settle()
+    await bench.write(defs.REG_IRQ_ENABLE, 1 << defs.IRQ_COMMIT_REJECTED)
+    cases = []
+    for reason, field, value in ((1, "pre_count", TRACE_DEPTH + 1),
+                                 (1, "pre_count", 0xFFFF),
+                                 (2, "stage_count", 0), (3, "stage_count", 5),
+                                 (3, "stage_count", 15), (4, "gnt_limit", 0),
+                                 (5, "gnt_limit", 65), (6, "capture_mode", 3)):
+        bad = good.copy()
+        setattr(bad, field, value)
+        cases.append((reason, bad))
+    both = good.copy()
+    both.pre_count = TRACE_DEPTH + 1
+    both.stage_count = 0
+    cases.append((1, both))
+    for reason, bad in cases:
+        await bench.commit(bad)
+        await bench.settle()
+        status = await bench.read_value(defs.REG_COMMIT_STATUS)
+        want = defs.COMMIT_REJECTED | (reason << 8) | (1 << 16)
+        if status != want:
+            bench.fail(f"rejected commit: status {status:#x}, expected {want:#x}")
+        if int(dut.irq_o.value) != 1:
+            bench.fail("irq_o low after a rejected commit with COMMIT_REJECTED enabled")
+        for off in (defs.CFG_CTRL, defs.CFG_PRE_COUNT, defs.CFG_GNT_LIMIT):
+            active = await bench.read_value(defs.REG_CFG_ACTIVE_BASE + off)
+            staged = await bench.read_value(defs.REG_CFG_STAGED_BASE + off)
+            if active != cfg_read(good, off)[1] or staged != cfg_read(bad, off)[1]:
+                bench.fail(f"after a rejected commit, word {off:#x}: active {active:#x} "
+                           f"staged {staged:#x}")
+        # The old configuration still triggers.
+        await bench.arm()
+        start = bench.cycle
+        bench.mon.run_script([write_port(0x0100)])
+        await bench.run(4)
+        if [c for c in bench.trig_pulses if c >= start] != [start + 2]:
+            bench.fail("the old configuration did not fire after a rejected commit")
+        await bench.write(defs.REG_IRQ_PENDING, 0x3F)
+        cover_reject(reason)
+    count = await bench.read_value(defs.REG_COMMIT_COUNT)
+    good2 = good.copy()
+    good2.pre_count = 5
+    await bench.commit(good2)
+    await bench.settle()
+    status = await bench.read_value(defs.REG_COMMIT_STATUS)
+    if status & 7 != defs.COMMIT_LANDED or not status >> 16 & 1:
+        bench.fail(f"valid commit after rejections: status {status:#x} (reject error stays)")
+    if await bench.read_value(defs.REG_COMMIT_COUNT) != count + 1:
+        bench.fail("landed-commit counter did not count")
+    await bench.command(defs.CMD_CLEAR)
+    await bench.settle()
+    status = await bench.read_value(defs.REG_COMMIT_STATUS)
+    if status >> 16 & 1:
+        bench.fail("CLEAR left the reject error set")
+    require_coverage("top.reject_reason")
+
+
+@cocotb.test()
+async def auto_arm_first_fault(dut):
+    """AUTO_ARM: nobody configures anything; the first fault after reset fires and is
+    captured with the trigger mark; the buffer ends in DONE by itself."""
+    bench = await new_bench(dut, "auto_arm", 42, 20000)
+    await bench.run(200)
+    event = bench.cycle
+    bench.mon.run_script([response_port(5, 0x1111_2222)])
+    await bench.run(4)
+    if [c for c in bench.trig_pulses] != [event + 2]:
+        bench.fail(f"orphan response in port cycle {event}: trig_o {bench.trig_pulses}, "
+                   f"expected [{event + 2}]")
+    if int(dut.fault_o.value) != 1:
+        bench.fail("fault_o low after the first fault")
+    await bench.run_until(lambda: bench.model.trace.state == defs.CAP_DONE, 700, "DONE")
+    status, recs = await capture_and_check(bench)
+    index = status["trig"] & 0xFFFF
+    rec = recs[index]
+    if bench.port_cycle_of(rec.ts) != event or rec.fault != 1 << defs.ORPHAN_RSP or \
+            not rec.trig:
+        bench.fail(f"trigger record {index}: port cycle {bench.port_cycle_of(rec.ts)} fault "
+                   f"{rec.fault:#x} mark {rec.trig}")
+    if len(recs) - 1 - index != TRACE_DEPTH - 512:
+        bench.fail(f"{len(recs) - 1 - index} records after the trigger, expected "
+                   f"{TRACE_DEPTH - 512} (pre-trigger count 512 at reset)")
+
+
+@cocotb.test()
+async def reset_in_operation(dut):
+    """Reset asserted with port reads outstanding, slave reads in flight, a changed
+    configuration and pending state: everything returns to reset, in-flight slave reads get
+    no response, responses of old reads are ORPHAN_RSP; capture restarts (AUTO_ARM)."""
+    bench = await new_bench(dut, "reset_in_operation", 43, 40000)
+    bench.mon.enabled = True
+    bench.mon.p_rsp = 0.2
+    await bench.commit(make_cfg([stage_never()], pre_count=100, capture_mode=1))
+    await bench.write(defs.REG_IRQ_ENABLE, 0x3F)
+    bench.post_write(0x0FFF, 0)
+    await bench.run(200)
+    bench.mon.hold_rsp = True
+    for addr in (defs.REG_CAPTURE, defs.REG_TIMESTAMP, defs.REG_CFG_ACTIVE_BASE):
+        bench.post_read(addr)
+    await bench.run(2)
+    inflight = list(bench.master.inflight)
+    outstanding = dict(bench.mon.outstanding)
+    if not inflight or not outstanding:
+        bench.fail("reset test set-up: nothing in flight")
+    await bench.reset(3)
+    if any(not op.dropped for op in inflight):
+        bench.fail("a slave read in flight at reset was answered")
+    for addr, value in ((defs.REG_CFG_ACTIVE_BASE, 0x13F00), (defs.REG_CFG_STAGED_BASE + 1, 512),
+                        (defs.REG_IRQ_ENABLE, 0), (defs.REG_SERR_INFO, 0),
+                        (defs.REG_COMMIT_STATUS, 0), (defs.REG_CAPTURE, defs.CAP_PRE)):
+        got = await bench.read_value(addr)
+        if got != value:
+            bench.fail(f"register {addr:#x} after reset in operation: {got:#x}, expected "
+                       f"{value:#x}")
+    bench.mon.p_rsp = 0.6
+    bench.mon.hold_rsp = False
+    await bench.run_until(lambda: not any(i in bench.mon.outstanding and
+                                          bench.mon.outstanding[i] is outstanding[i]
+                                          for i in outstanding), 500, "old reads answered")
+    await bench.run(4)
+    sticky = await bench.read_value(defs.REG_FAULT_STICKY)
+    if not sticky >> defs.ORPHAN_RSP & 1:
+        bench.fail(f"responses of reads from before the reset: sticky {sticky:#x}, expected "
+                   "ORPHAN_RSP")
+    await bench.run_until(lambda: bench.model.trace.state == defs.CAP_DONE, 1200, "DONE")
+    await capture_and_check(bench)
+
+
+def random_stage(rng, index, addrs):
+    stg = StageCfg()
+    kind = rng.random()
+    if kind < 0.45:
+        stg.ctrl_mask = HS_MASK
+        stg.ctrl_value = rng.choice((HS_READ, HS_WRITE))
+        if rng.random() < 0.7:
+            stg.addr_mask = 0xFFFF
+            stg.addr_value = rng.choice(addrs)
+        if rng.random() < 0.3:
+            stg.id_mask = rng.choice((1, 3, 7))
+            stg.id_value = rng.getrandbits(3)
+    elif kind < 0.6:
+        stg.ctrl_mask = 1 << CTRL_RVALID | 1 << CTRL_WIN
+        stg.ctrl_value = stg.ctrl_mask if rng.random() < 0.7 else 1 << CTRL_RVALID
+        stg.rsp_sel = 1
+        if rng.random() < 0.5:
+            stg.id_mask = 7
+            stg.id_value = rng.getrandbits(3)
+    elif kind < 0.75:
+        stg.fault_mask = rng.getrandbits(6) or 0x3F
+    elif kind < 0.85:
+        stg.ctrl_mask = 1 << CTRL_TRIG_IN
+        stg.ctrl_value = 1 << CTRL_TRIG_IN
+    else:
+        stg.ctrl_mask = rng.getrandbits(7)
+        stg.ctrl_value = rng.getrandbits(7)
+        stg.data_mask = rng.choice((0, 0x1, 0x3, 0xF))
+        stg.data_value = rng.getrandbits(4)
+    stg.invert = 1 if rng.random() < 0.08 else 0
+    stg.consecutive = rng.getrandbits(1)
+    stg.repeat_count = rng.choice((0, 1, 1, 1, 2, 3, 5))
+    if index > 0 or stg.repeat_count > 1:
+        stg.timeout = rng.randint(4, 50)
+    else:
+        stg.timeout = rng.choice((0, 0, rng.randint(4, 50)))
+    return stg
+
+
+def random_cfg(rng, addrs):
+    cfg = Config.default()
+    cfg.stage_count = rng.randint(1, 4)
+    for k in range(4):
+        cfg.stages[k] = random_stage(rng, k, addrs)
+    cfg.pre_count = rng.choice((0, 1, 2, 512, 1023, 1024, rng.randint(0, 1024)))
+    cfg.gnt_limit = rng.choice((64, 40, 10, rng.randint(5, 64)))
+    cfg.capture_mode = rng.choice((0, 0, 0, 1, 2))
+    lo = rng.choice(addrs)
+    cfg.win_lo, cfg.win_hi = lo, rng.choice([a for a in addrs if a >= lo] + [0xFFFF])
+    cfg.fault_en = rng.choice((0x3F, 0x3F, rng.getrandbits(6)))
+    cfg.raw_win_only = 1 if rng.random() < 0.2 else 0
+    return cfg
+
+
+MAPPED_READS = (list(RESET_IDENT) + [defs.REG_COMMAND, defs.REG_IRQ_ENABLE,
+                                      defs.REG_IRQ_PENDING]
+                + list(range(defs.REG_CAPTURE, defs.REG_COMMIT_COUNT + 1))
+                + list(range(defs.REG_FAULT_STICKY, defs.REG_FF_ADDR + 1))
+                + [defs.REG_FAULT_COUNT0 + k for k in range(6)]
+                + [defs.REG_SERR_INFO, defs.REG_SERR_ADDR])
+
+
+def random_slave_op(bench, rng):
+    roll = rng.random()
+    if roll < 0.55:
+        bench.post_read(rng.choice(MAPPED_READS))
+    elif roll < 0.7:
+        base = rng.choice((defs.REG_CFG_STAGED_BASE, defs.REG_CFG_ACTIVE_BASE))
+        bench.post_read(base + rng.choice(mapped_offsets()))
+    elif roll < 0.78:
+        bench.post_read(rng.choice(UNMAPPED_READS + [TRACE_BASE + rng.getrandbits(12)]))
+    elif roll < 0.84:
+        bench.post_write(defs.REG_FAULT_STICKY, rng.getrandbits(6))
+    elif roll < 0.88:
+        bench.post_write(defs.REG_IRQ_PENDING, rng.getrandbits(6))
+    elif roll < 0.92:
+        bench.post_write(defs.REG_IRQ_ENABLE, rng.getrandbits(6))
+    elif roll < 0.94:
+        bench.post_write(defs.REG_COMMAND, defs.CMD_SW_TRIGGER)
+    elif roll < 0.95:
+        bench.post_write(defs.REG_COMMAND, defs.CMD_CLEAR)
+    elif roll < 0.97:
+        bench.post_write(rng.choice(RO_WRITES + [0x007, 0x300]), rng.getrandbits(32))
+    else:
+        bench.post_write(defs.REG_CFG_STAGED_BASE + rng.choice(mapped_offsets()),
+                         rng.getrandbits(32))
+
+
+@cocotb.test()
+async def random_lockstep(dut):
+    """The whole block against the whole-block model, every cycle, with random legal traffic,
+    injected faults, random configurations, commits (while armed and partially matched),
+    random slave traffic and a full readout of every capture."""
+    budget = int(cocotb.plusargs.get("top_random_cycles", "90000"))
+    bench = await new_bench(dut, "random_lockstep", 51, budget + 20000)
+    rng = bench.rng
+    bench.mon.enabled = True
+    bench.mon.p_trig = 0.02
+    addrs = bench.mon.addrs
+    phases = 0
+    while bench.cycle < budget:
+        phases += 1
+        bench.clear_logs()
+        cfg = random_cfg(rng, addrs)
+        if rng.random() < 0.2:
+            bad = cfg.copy()
+            bad.stage_count = rng.choice((0, 5))
+            await bench.commit(bad)
+            await bench.settle()
+        if rng.random() < 0.5:
+            await bench.arm()
+            await bench.run(rng.randint(0, 60))
+        if bench.model.trace.state in (defs.CAP_DONE,) and rng.random() < 0.5:
+            await bench.command(defs.CMD_DISARM)
+        if cfg_read(cfg, 0x01) == cfg_read(bench.model.shadow.active, 0x01):
+            cfg.pre_count = (cfg.pre_count + 1) % (TRACE_DEPTH + 1)
+        await bench.measure_commit(cfg)
+        mode_stable = cfg.capture_mode == 0
+        await bench.arm()
+        length = rng.randint(300, 2500)
+        end = bench.cycle + length
+        while bench.cycle < end and bench.model.trace.state != defs.CAP_DONE:
+            if rng.random() < 0.02 and not bench.mon.pending:
+                bench.mon.inject(rng.choice(FAULT_KINDS))
+            if rng.random() < 0.3:
+                random_slave_op(bench, rng)
+            if rng.random() < 0.004:
+                await bench.settle(0)
+                mid = random_cfg(rng, addrs)
+                mid.capture_mode = bench.model.shadow.active.capture_mode
+                if cfg_read(mid, 0x01) == cfg_read(bench.model.shadow.active, 0x01):
+                    mid.pre_count = (mid.pre_count + 1) % (TRACE_DEPTH + 1)
+                await bench.measure_commit(mid)
+            await bench.run(rng.randint(1, 12))
+        if bench.model.trace.state != defs.CAP_DONE:
+            await bench.command(defs.CMD_DISARM)
+        await bench.settle()
+        status, records = await bench.readout()
+        bench.check_capture(status, records, mode0=mode_stable)
+    dut._log.info("random lockstep: %d phases, %d cycles, %d output checks, %d captures, "
+                  "commit latencies %s, fire latencies %s, faults injected %d",
+                  phases, bench.cycle, bench.checks, bench.captures_checked,
+                  {v: bench.commit_latencies.count(v) for v in set(bench.commit_latencies)},
+                  {v: bench.fire_latencies.count(v) for v in set(bench.fire_latencies)},
+                  len(bench.mon.injected))
+
+
+@cocotb.test()
+async def watchdog(dut):
+    """The cycle watchdog fails a run that exceeds its budget."""
+    bench = await new_bench(dut, "watchdog", 61, 60)
+    try:
+        await bench.run(100)
+    except WatchdogError:
+        return
+    raise AssertionError("the cycle watchdog did not fire")
+
+
+@cocotb.test()
+async def idle_without_auto_arm(dut):
+    """AUTO_ARM = 0 build: IDLE after reset, nothing captured or fired until ARM; a trace
+    read in IDLE is out of range."""
+    bench = await new_bench(dut, "idle_without_auto_arm", 71, 20000, auto_arm=0)
+    got = await bench.read_value(defs.REG_PARAM_GNT)
+    if got >> 16 & 1:
+        bench.fail(f"PARAM_GNT {got:#x} reports AUTO_ARM")
+    bench.mon.run_script([response_port(2, 0)])
+    await bench.run(20)
+    if bench.trig_pulses:
+        bench.fail("fired while IDLE")
+    capture = await bench.read_value(defs.REG_CAPTURE)
+    valid = await bench.read_value(defs.REG_TRACE_VALID)
+    if capture & 3 != defs.CAP_IDLE or valid != 0:
+        bench.fail(f"IDLE expected: capture {capture:#x}, valid {valid}")
+    await expect_error(bench, TRACE_BASE, defs.SERR_RD_TRACE_RANGE)
+    await bench.arm()
+    start = bench.cycle
+    bench.mon.run_script([response_port(2, 0)])
+    await bench.run_until(lambda: bench.model.trace.state == defs.CAP_DONE, 700, "DONE")
+    if bench.trig_pulses[:1] != [start + 2]:
+        bench.fail(f"orphan after ARM in port cycle {start}: trig_o {bench.trig_pulses[:2]}")
+    await capture_and_check(bench)

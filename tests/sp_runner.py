@@ -45,7 +45,7 @@ def run_bench(bench: str, toplevel: str, test_module: str, parameters=None,
             "-Wno-WIDTHTRUNC", "-Wno-WIDTHEXPAND",  # lint runs separately with -Wall
             "-Wno-UNUSEDPARAM", "-Wno-UNUSEDSIGNAL",
             "--timescale", "1ns/1ps",
-            "-j", str(os.cpu_count() or 2),
+            "-j", os.environ.get("SP_BUILD_JOBS", str(os.cpu_count() or 2)),
         ],
         always=False,
     )

@@ -44,18 +44,35 @@ with ``req`` high and ``gnt`` low. It returns to 0 in a cycle without ``req`` an
 grant. The checker does not look at the request's fields: a request that changes while
 waiting is the request-stable checker's business.
 
-The fault is raised in the cycle where ``req && !gnt`` and W reaches L, **once**: W equals L
-exactly then, and the count saturates above L, so the cycles after it raise nothing more.
-Consequences, with the request first presented in cycle 0:
+The fault is raised in the cycle where ``req && !gnt`` and W reaches L, **once** per wait:
+W equals L exactly then, and a wait that has faulted raises nothing more until it ends (a
+grant or a cycle without ``req``). W stops counting at MAX_GNT_LAT + 1, above every legal L.
+L is the ``gnt_limit`` of the cycle's own (active) configuration. Consequences, with the
+request first presented in cycle 0:
 
 * granted in cycle L-1 (L-1 ungranted cycles): no fault;
 * granted in cycle L or later: one fault, in cycle L-1 (the L-th ungranted cycle);
 * L = 1: any request not granted in its first cycle faults in that cycle.
 
-The flag "the next ungranted cycle is the L-th" is precomputed from the next wait count
-and the next configuration's L, so the E-stage fault is ``req && !gnt && flag``. If a
-commit lands while a request waits and the new L is not above the current W, that request
-raises no fault.
+A commit landing at the end of cycle X applies its L from cycle X+1, to a wait already
+running as to a new one:
+
+================================================= ==========================================
+new L against the wait count W of cycle X+1       outcome for the running wait
+================================================= ==========================================
+W < L                                             faults when W reaches the new L
+W = L                                             faults in X+1
+W > L                                             no fault for this wait
+the wait has already faulted                      no second fault, whatever the new L
+================================================= ==========================================
+
+Implementation. A flop holds the count the cycle would have if it waits (the previous W plus
+one, from 1 after a grant or an idle cycle), so the E-stage fault is ``req && !gnt &&
+!faulted && count == L``: an equality of two flops, evaluated in parallel with the other
+checkers and shorter than the request-stable compare that feeds the same fault vector. It
+reads neither ``cfg_next`` nor anything else that follows the cycle's commit decision, so it
+is off the E stage's longest chain (fault vector, comparators, ``idle_next``, landing), and
+it does not depend on the configuration at reset.
 
 Outstanding-read table and ordering checker (``sp_chk_order``)
 --------------------------------------------------------------
@@ -111,9 +128,26 @@ read granted the cycle after its write                 the write is in the histo
 grant after L-1 ungranted cycles                       no ``GNT_TIMEOUT``
 grant after L ungranted cycles                         one ``GNT_TIMEOUT``, at the L-th
                                                        ungranted cycle
-reset in operation                                     table and history cleared: responses of
-                                                       reads from before the reset are
+response of a read that was not tracked                ``ORPHAN_RSP`` (the table never held it)
+(``OUTSTANDING_OVF`` without ``ID_REUSE``)
+two responses for one id after ``ID_REUSE``            the first retires the entry and is
+                                                       checked against the newer read's
+                                                       expectation; the second is
                                                        ``ORPHAN_RSP``
+write granted while a read of its address waits        in the history before the read's grant:
+ungranted                                              its data is expected
+matching write pushed out of the history after the     the expectation, fixed at the grant,
+read's grant                                           still holds
+``raw_win_only`` or the window changed by a commit     the history keeps its entries; only new
+                                                       writes are filtered by the new setting
+commit changes L while a request waits                 see the grant-latency table above
+reset in operation                                     table, history, pending request and wait
+                                                       count cleared: responses of reads from
+                                                       before the reset are ``ORPHAN_RSP``; a
+                                                       request waiting across the reset is
+                                                       counted from its first cycle after it
+                                                       and is not compared with its cycle
+                                                       before it
 ====================================================== ======================================
 
 Status kept by the bank
@@ -127,5 +161,11 @@ Status kept by the bank
 * **First-fault record**: valid, the fault vector, the timestamp, the tapped request id, the
   tapped response id and the tapped address of the first cycle with any enabled fault since
   reset or the last CLEAR. A CLEAR in the same cycle as a fault keeps that fault's cycle as
-  the new first.
-* ``fault_o`` is a flop: the OR of (sticky bits after this cycle's update) AND ``fault_en``.
+  the new first. The three port fields are the tap record's, whether or not ``req`` or
+  ``rvalid`` is high in that cycle: for a response fault the address is the request
+  channel's, not the read's (the read's address is in the trace, at its grant). The fault
+  vector says which fields belong to the fault.
+* ``fault_o`` is a flop: the OR of (sticky bits after this cycle's update) AND the
+  ``fault_en`` of this cycle's active configuration. After a commit landing at the end of
+  cycle X that disables a checker whose sticky bit is set, ``fault_o`` falls in cycle X+2;
+  the sticky bit itself stays set.

@@ -24,5 +24,23 @@ One inclusive window ``[win_lo, win_hi]`` from the active configuration:
   read's grant cycle sees the older bit.
 * ``win`` = ``(req && win_req) || (rvalid && win_rsp)``: the cycle has in-window activity.
 
+``win_req`` and ``win_rsp`` are formed every cycle, but mean something only with ``req`` and
+``rvalid``; ``win`` is gated by both, so it never depends on an unreset data flop while its
+qualifier is low.
+
+A response's window bit is the bit of its id, whatever the checkers make of the response;
+every read's grant writes the bit, tracked by the checkers or not (``OUTSTANDING_OVF``):
+
+============================================= ==============================================
+response                                      ``win_rsp``
+============================================= ==============================================
+to a read granted in an earlier cycle         that read's ``win_req`` at its grant
+after ``ID_REUSE`` of its id                  the newer read's ``win_req`` (one bit per id)
+in its own read's grant cycle                 the bit before that grant
+orphan, id granted before                     the bit of the last read granted with that id
+orphan, id never granted since reset          0
+after a reset in operation                    0 until a read with that id is granted again
+============================================= ==============================================
+
 The tap record ``tap_t`` carries the registered port fields, ``ext_trig`` (the registered
 ``trig_i``) and the three window bits to every E-stage unit.

@@ -12,8 +12,9 @@ module sp_checker_bank
     input  logic                             rst_ni,
     input  tap_t                             tap_i,
     // verilator lint_off UNUSEDSIGNAL
-    // The bank reads the fault enables and the history scope of the active configuration, and
-    // only the grant-latency limit of the next one.
+    // The bank reads the fault enables, the grant-latency limit and the history scope of the
+    // active configuration. The next cycle's configuration is read only by the assertion on
+    // its contract: the grant-latency check compares flops, off the commit decision's path.
     input  cfg_t                             cfg_i,
     input  cfg_t                             cfg_next_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -52,12 +53,12 @@ module sp_checker_bank
   sp_chk_gnt_lat #(
       .MAX_GNT_LAT(MAX_GNT_LAT)
   ) u_gnt_lat (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .req_i       (tap_i.req),
-      .gnt_i       (tap_i.gnt),
-      .limit_next_i(cfg_next_i.gnt_limit),
-      .fault_o     (raw_fault[FAULT_GNT_TIMEOUT])
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (tap_i.req),
+      .gnt_i  (tap_i.gnt),
+      .limit_i(cfg_i.gnt_limit),
+      .fault_o(raw_fault[FAULT_GNT_TIMEOUT])
   );
 
   sp_chk_order #(
@@ -143,6 +144,11 @@ module sp_checker_bank
   endclocking
   default disable iff (!rst_ni);
 
+  // The next cycle's configuration is the one active in the next cycle, so every check that
+  // reads the active copy sees a commit from the first cycle after its landing.
+  a_cfg_next_is_next :
+  assert property (1'b1 |=> cfg_i == $past(cfg_next_i));
+
   // Only enabled faults leave the bank.
   a_fault_enabled :
   assert property ((fault_o & ~cfg_i.fault_en) == '0);
@@ -193,6 +199,21 @@ module sp_checker_bank
   assert property (first_q.valid |-> (first_q.fault != '0));
   a_first_held :
   assert property (first_q.valid && !clear_i |=> $stable(first_q));
+  // The record a first fault leaves, assembled here from the cycle's inputs.
+  first_fault_t first_seen;
+  always_comb begin
+    first_seen        = '0;
+    first_seen.valid  = 1'b1;
+    first_seen.fault  = fault_o;
+    first_seen.ts     = ts_i;
+    first_seen.req_id = tap_i.id;
+    first_seen.rsp_id = tap_i.rsp_id;
+    first_seen.addr   = tap_i.addr;
+  end
+  a_first_captures :
+  assert property (any_fault && (clear_i || !first_q.valid) |=> first_q == $past(first_seen));
+  a_first_cleared :
+  assert property (clear_i && !any_fault |=> !first_q.valid);
 
   // The fault pin is the enabled sticky state after the update.
   a_pin_follows_sticky :

@@ -1,6 +1,6 @@
-// sp_chk_gnt_lat: flags a request whose wait reaches the grant-latency limit L, once. The flag
-// "the next ungranted cycle is the L-th" is computed a cycle early from the next wait count and
-// the next configuration's L, so the fault in the E stage is a single AND.
+// sp_chk_gnt_lat: flags a request whose wait reaches the grant-latency limit L, once. The wait
+// count this cycle would have is registered a cycle early, so the E stage compares two flops
+// (that count and the active L) and never waits for the commit decision of the cycle.
 
 module sp_chk_gnt_lat
   import survey_probe_pkg::*;
@@ -11,52 +11,50 @@ module sp_chk_gnt_lat
     input  logic        rst_ni,
     input  logic        req_i,
     input  logic        gnt_i,
-    input  logic [15:0] limit_next_i,
+    input  logic [15:0] limit_i,
     output logic        fault_o
 );
 
-  // The wait count holds at least MAX_GNT_LAT + 1 and saturates at all ones, above any legal L.
+  // The count stops at MAX_GNT_LAT + 1, above every legal L, so a wait that passed its limit
+  // (a commit lowered L under it) can never reach another one.
   localparam int unsigned WaitW = $clog2(MAX_GNT_LAT + 2);
-  localparam logic [WaitW-1:0] WaitMax = '1;
-  // Reset state: no wait, and the reset configuration's L is MAX_GNT_LAT.
-  localparam bit FlagReset = (MAX_GNT_LAT == 1);
+  localparam logic [WaitW-1:0] WaitCap = WaitW'(MAX_GNT_LAT + 1);
+  // One bit wider than both the count and the 16-bit limit field: no operand needs a
+  // same-width cast at any MAX_GNT_LAT.
+  localparam int unsigned CmpW = ((WaitW > 16) ? WaitW : 16) + 1;
 
   logic             waiting;
-  logic [WaitW-1:0] wait_q;
-  logic [WaitW-1:0] wait_d;
-  logic [     16:0] wait_after_next;
-  logic             limit_flag_q;
-  logic             limit_flag_d;
+  logic [WaitW-1:0] wait_if_q;
+  logic [WaitW-1:0] wait_if_d;
+  logic             at_limit;
   logic             faulted_q;
   logic             faulted_d;
 
-  assign waiting = req_i && !gnt_i;
-  assign fault_o = waiting && limit_flag_q;
+  // wait_if_q is the wait count W of this cycle if it waits: the previous W plus one.
+  assign waiting  = req_i && !gnt_i;
+  assign at_limit = (CmpW'(wait_if_q) == CmpW'(limit_i));
+  assign fault_o  = waiting && !faulted_q && at_limit;
 
   always_comb begin
-    wait_d = '0;
-    if (waiting) begin
-      wait_d = (wait_q == WaitMax) ? WaitMax : wait_q + WaitW'(1);
+    wait_if_d = WaitW'(1);
+    if (waiting && (wait_if_q != WaitCap)) begin
+      wait_if_d = wait_if_q + WaitW'(1);
+    end else if (waiting) begin
+      wait_if_d = WaitCap;
     end
   end
 
-  // Once per request: a saturated count never raises the flag, and neither does a request that
-  // has already faulted (a commit may raise L above its wait after the fault).
+  // Once per wait: a wait that has faulted stays quiet until it ends, even if a commit raises L
+  // above its count.
   assign faulted_d = waiting && (faulted_q || fault_o);
-  assign wait_after_next = 17'(wait_d) + 17'd1;
-  assign limit_flag_d = (wait_d != WaitMax)
-                     && !faulted_d
-                     && (wait_after_next == {1'b0, limit_next_i});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wait_q       <= '0;
-      limit_flag_q <= FlagReset;
-      faulted_q    <= 1'b0;
+      wait_if_q <= WaitW'(1);
+      faulted_q <= 1'b0;
     end else begin
-      wait_q       <= wait_d;
-      limit_flag_q <= limit_flag_d;
-      faulted_q    <= faulted_d;
+      wait_if_q <= wait_if_d;
+      faulted_q <= faulted_d;
     end
   end
 
@@ -67,19 +65,34 @@ module sp_chk_gnt_lat
   endclocking
   default disable iff (!rst_ni);
 
-  // The wait count restarts at every grant or idle cycle and counts ungranted cycles.
-  a_wait_restarts :
-  assert property (!waiting |=> wait_q == '0);
-  a_wait_counts :
-  assert property ((waiting && (wait_q != WaitMax)) |=> wait_q == $past(wait_q) + WaitW'(1));
-  a_wait_saturates :
-  assert property ((waiting && (wait_q == WaitMax)) |=> wait_q == WaitMax);
+  // Reference wait count W, kept the plain way: consecutive ungranted cycles with req high,
+  // this one included, stopping at MAX_GNT_LAT + 1.
+  logic [WaitW-1:0] ref_wait_q;
+  logic [WaitW-1:0] ref_wait;
+  assign ref_wait = !waiting ? '0 : (ref_wait_q == WaitCap) ? WaitCap : ref_wait_q + WaitW'(1);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_wait_q <= '0;
+    end else begin
+      ref_wait_q <= ref_wait;
+    end
+  end
 
-  // One fault per request: after a fault the request cannot fault again until it ends.
+  // The registered candidate is the reference count of the cycle whenever the cycle waits.
+  a_candidate_is_count :
+  assert property (waiting |-> wait_if_q == ref_wait);
+  a_count_bounded :
+  assert property ((wait_if_q >= WaitW'(1)) && (wait_if_q <= WaitCap));
+
+  // The fault is the rule itself: W equals this cycle's L, for the first time in this wait.
+  a_fault_exact :
+  assert property (fault_o == (waiting && !faulted_q && (CmpW'(ref_wait) == CmpW'(limit_i))));
   a_fault_once :
   assert property (faulted_q |-> !fault_o);
   a_faulted_tracks :
   assert property (fault_o |=> faulted_q);
+  a_faulted_needs_wait :
+  assert property (!waiting |=> !faulted_q);
   // verilator lint_on SYNCASYNCNET
 `endif
 

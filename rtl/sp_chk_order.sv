@@ -187,20 +187,24 @@ module sp_chk_order
   endclocking
   default disable iff (!rst_ni);
 
-  function automatic int unsigned count_ones(logic [OUTSTANDING-1:0] bits);
+  localparam int unsigned NumIds = 2 ** SP_ID_W;
+
+  function automatic int unsigned count_ids(logic [NumIds-1:0] bits);
     int unsigned ones;
     ones = 0;
-    for (int entry = 0; entry < OUTSTANDING; entry++) begin
-      ones += int'(bits[entry]);
+    for (int id_idx = 0; id_idx < NumIds; id_idx++) begin
+      ones += int'(bits[id_idx]);
     end
     return ones;
   endfunction
 
-  // Tags are unique, so a tag match is one-hot or none.
+  // Tags are unique, so a tag match is one-hot or none, and one entry is written per cycle.
   a_rsp_hit_onehot :
   assert property ($onehot0(rsp_hit));
   a_req_hit_onehot :
   assert property ($onehot0(req_hit));
+  a_one_write :
+  assert property ($onehot0(ent_write));
   for (genvar first = 0; first < OUTSTANDING; first++) begin : gen_unique_tag
     for (genvar second = first + 1; second < OUTSTANDING; second++) begin : gen_pair
       a_unique_tag :
@@ -209,39 +213,119 @@ module sp_chk_order
     end
   end
 
-  // At most one entry is written per cycle, only at a read's grant; retire only at a response.
-  a_one_write :
-  assert property ($onehot0(ent_write));
-  a_write_needs_grant :
-  assert property ((|ent_write) |-> rd_grant);
-  a_retire_needs_response :
-  assert property ((|rsp_hit) |-> tap_i.rvalid);
-
-  // A tracked read is written unless the table overflows without reuse.
-  a_read_tracked :
-  assert property ((rd_grant && !(overflow_o && !reuse_o)) |-> (|ent_write));
-
-  // Table count moves by at most one per cycle and overflow means a full table.
-  int unsigned table_count;
-  assign table_count = count_ones(ent_valid_q);
-  a_count_rise :
-  assert property (1'b1 |=> table_count <= $past(table_count) + 1);
-  a_count_fall :
-  assert property (1'b1 |=> table_count + 1 >= $past(table_count));
-  a_overflow_full :
-  assert property (overflow_o |-> (&ent_valid_q) && !(|rsp_hit));
-
-  // An expectation needs a history hit, and the select is one-hot among the hits.
-  a_hist_sel_onehot :
-  assert property ($onehot0(hist_sel) && ((|hist_sel) == exp_valid));
-
-  // A response is either an orphan or retires exactly one entry.
-  a_orphan_exclusive :
-  assert property (!(orphan_o && mismatch_o));
-
-  // The history fills from the newest end.
+  // The history fills from the newest end, shifts by one at a push and holds otherwise.
   a_hist_valid_prefix :
   assert property ((hist_valid_q & (hist_valid_q + (WR_TRACK)'(1))) == '0);
+  a_hist_push_newest :
+  assert property (hist_push |=> hist_valid_q[0] && (hist_addr_q[0] == $past(
+      tap_i.addr
+  )) && (hist_data_q[0] == $past(
+      tap_i.wdata
+  )));
+  a_hist_hold :
+  assert property (!hist_push |=> $stable(
+      hist_valid_q
+  ) && $stable(
+      hist_addr_q
+  ) && $stable(
+      hist_data_q
+  ));
+  for (genvar age = 1; age < WR_TRACK; age++) begin : gen_hist_shift
+    a_hist_shift :
+    assert property (hist_push |=> (hist_valid_q[age] == $past(
+        hist_valid_q[age-1]
+    )) && (hist_addr_q[age] == $past(
+        hist_addr_q[age-1]
+    )) && (hist_data_q[age] == $past(
+        hist_data_q[age-1]
+    )));
+  end
+
+  // Reference lookup, written the other way round: scan from the oldest entry to the newest,
+  // so the last hit kept is the newest one. The priority select must agree with it.
+  logic                 ref_exp_valid;
+  logic [SP_DATA_W-1:0] ref_exp_data;
+  always_comb begin
+    ref_exp_valid = 1'b0;
+    ref_exp_data  = '0;
+    for (int age = WR_TRACK - 1; age >= 0; age--) begin
+      if (hist_valid_q[age] && (hist_addr_q[age] == tap_i.addr)) begin
+        ref_exp_valid = 1'b1;
+        ref_exp_data  = hist_data_q[age];
+      end
+    end
+  end
+  a_hist_sel_onehot :
+  assert property ($onehot0(hist_sel) && ((|hist_sel) == exp_valid));
+  a_ref_lookup :
+  assert property ((exp_valid == ref_exp_valid) && (exp_data == ref_exp_data));
+
+  // Reference table, kept per id from the handshakes alone (no entries, no tags). The four
+  // faults follow from it by the specification's rules, and the entry table must hold exactly
+  // its outstanding ids. Reset clears it, so it holds from any initial state.
+  logic [NumIds-1:0]                ref_out_q;
+  logic [NumIds-1:0]                ref_out_d;
+  logic [NumIds-1:0]                ref_stay;
+  logic [NumIds-1:0]                ref_has_q;
+  logic [NumIds-1:0][SP_DATA_W-1:0] ref_exp_q;
+  logic                             ref_orphan;
+  logic                             ref_reuse;
+  logic                             ref_overflow;
+  logic                             ref_mismatch;
+  logic                             ref_track;
+
+  always_comb begin
+    ref_stay = ref_out_q;
+    if (tap_i.rvalid) begin
+      ref_stay[tap_i.rsp_id] = 1'b0;
+    end
+    ref_orphan = tap_i.rvalid && !ref_out_q[tap_i.rsp_id];
+    ref_mismatch = tap_i.rvalid && ref_out_q[tap_i.rsp_id] && ref_has_q[tap_i.rsp_id]
+        && (ref_exp_q[tap_i.rsp_id] != tap_i.rdata);
+    ref_reuse = rd_grant && ref_stay[tap_i.id];
+    ref_overflow = rd_grant && (count_ids(ref_stay) >= OUTSTANDING);
+    ref_track = rd_grant && (ref_reuse || !ref_overflow);
+    ref_out_d = ref_stay;
+    if (ref_track) begin
+      ref_out_d[tap_i.id] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_out_q <= '0;
+    end else begin
+      ref_out_q <= ref_out_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ref_track) begin
+      ref_has_q[tap_i.id] <= ref_exp_valid;
+      ref_exp_q[tap_i.id] <= ref_exp_data;
+    end
+  end
+
+  a_ref_orphan :
+  assert property (orphan_o == ref_orphan);
+  a_ref_reuse :
+  assert property (reuse_o == ref_reuse);
+  a_ref_overflow :
+  assert property (overflow_o == ref_overflow);
+  a_ref_mismatch :
+  assert property (mismatch_o == ref_mismatch);
+  for (genvar id_idx = 0; id_idx < NumIds; id_idx++) begin : gen_ref_table
+    logic held;
+    always_comb begin
+      held = 1'b0;
+      for (int entry = 0; entry < OUTSTANDING; entry++) begin
+        held = held || (ent_valid_q[entry] && (ent_tag_q[entry] == SP_ID_W'(id_idx)));
+      end
+    end
+    a_ref_table :
+    assert property (held == ref_out_q[id_idx]);
+  end
+
   // verilator lint_on SYNCASYNCNET
 `endif
 

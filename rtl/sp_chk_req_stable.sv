@@ -65,6 +65,27 @@ module sp_chk_req_stable
   assert property (!pending_q |-> !fault_o);
   a_dropped_request_faults :
   assert property ((pending_q && !tap_i.req) |-> fault_o);
+
+  // The fault after a pending cycle is exactly the rule on the request fields of the two
+  // cycles, checked against a plain copy of the previous cycle instead of the loaded fields.
+  logic                 prev_we_q;
+  logic [SP_ADDR_W-1:0] prev_addr_q;
+  logic [SP_DATA_W-1:0] prev_wdata_q;
+  logic [  SP_ID_W-1:0] prev_id_q;
+  logic                 rule_broken;
+  always_ff @(posedge clk_i) begin
+    prev_we_q    <= tap_i.we;
+    prev_addr_q  <= tap_i.addr;
+    prev_wdata_q <= tap_i.wdata;
+    prev_id_q    <= tap_i.id;
+  end
+  assign rule_broken = !tap_i.req
+                    || (tap_i.we != prev_we_q)
+                    || (tap_i.addr != prev_addr_q)
+                    || (tap_i.id != prev_id_q)
+                    || (prev_we_q && (tap_i.wdata != prev_wdata_q));
+  a_fault_exact :
+  assert property ((tap_i.req && !tap_i.gnt) |=> fault_o == rule_broken);
   // verilator lint_on SYNCASYNCNET
 `endif
 

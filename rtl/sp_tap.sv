@@ -125,15 +125,27 @@ module sp_tap
   endclocking
   default disable iff (!rst_ni);
 
-  // The control flops follow the pins one cycle late.
-  a_req_follows_pin :
-  assert property (mon_req_i.req |=> req_q);
-  a_gnt_follows_pin :
-  assert property (mon_gnt_i |=> gnt_q);
-  a_rvalid_follows_pin :
-  assert property (mon_rsp_i.rvalid |=> rvalid_q);
-  a_trig_follows_pin :
-  assert property (trig_i |=> ext_trig_q);
+  // Every port flop follows its pin one cycle late, with nothing in front of it.
+  localparam int unsigned PortW = 5 + SP_ADDR_W + 2 * SP_DATA_W + 2 * SP_ID_W;
+  logic [PortW-1:0] port_pins;
+  logic [PortW-1:0] port_flops;
+  assign port_pins = {
+    mon_req_i.req,
+    mon_gnt_i,
+    mon_rsp_i.rvalid,
+    trig_i,
+    mon_req_i.we,
+    mon_req_i.addr,
+    mon_req_i.wdata,
+    mon_req_i.id,
+    mon_rsp_i.rdata,
+    mon_rsp_i.id
+  };
+  assign port_flops = {
+    req_q, gnt_q, rvalid_q, ext_trig_q, we_q, addr_q, wdata_q, id_q, rdata_q, rsp_id_q
+  };
+  a_port_follows_pins :
+  assert property (1'b1 |=> port_flops == $past(port_pins));
 
   // A read's grant writes its id's window bit with the cycle's window hit.
   a_win_bit_written :

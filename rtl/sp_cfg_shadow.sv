@@ -27,20 +27,28 @@ module sp_cfg_shadow
 );
 
   // cfg_t is sized by the package; the limits must fit the fields they bound.
-  if (TRIG_STAGES != SP_TRIG_STAGES) begin : gen_bad_trig_stages
-    $error("sp_cfg_shadow: TRIG_STAGES must equal survey_probe_pkg::SP_TRIG_STAGES");
+  if (TRIG_STAGES != SP_TRIG_STAGES) begin : gen_bad_pkg_stages
+    $fatal(
+        1,
+        "sp_cfg_shadow: TRIG_STAGES must equal SP_TRIG_STAGES of survey_probe_pkg ",
+        "(cfg_t holds that many stages): set it in the package"
+    );
+  end
+  if (TRIG_STAGES < 1 || TRIG_STAGES > 15) begin : gen_bad_trig_stages
+    $fatal(1, "sp_cfg_shadow: TRIG_STAGES must be 1 to 15 to fit the 4-bit stage_count");
   end
   if (TRACE_DEPTH < 1 || TRACE_DEPTH > 65535) begin : gen_bad_trace_depth
-    $error("sp_cfg_shadow: TRACE_DEPTH must be 1 to 65535 to bound the 16-bit pre_count");
+    $fatal(1, "sp_cfg_shadow: TRACE_DEPTH must be 1 to 65535 to fit the 16-bit pre_count");
   end
   if (MAX_GNT_LAT < 1 || MAX_GNT_LAT > 65535) begin : gen_bad_max_gnt_lat
-    $error("sp_cfg_shadow: MAX_GNT_LAT must be 1 to 65535");
+    $fatal(1, "sp_cfg_shadow: MAX_GNT_LAT must be 1 to 65535 to fit the 16-bit gnt_limit");
   end
 
   localparam cfg_t CfgReset = sp_cfg_default(16'(MAX_GNT_LAT), 17'(TRACE_DEPTH));
   localparam int unsigned StageCountW = $bits(CfgReset.stage_count);
   localparam logic [15:0] PreCountMax = 16'(TRACE_DEPTH);
-  localparam logic [StageCountW-1:0] StagesMax = StageCountW'(TRIG_STAGES);
+  // One bit wider than the field, so the bound stays a real compare at TRIG_STAGES = 15.
+  localparam logic [StageCountW:0] StagesMax = (StageCountW + 1)'(TRIG_STAGES);
   localparam logic [15:0] GntLimitMax = 16'(MAX_GNT_LAT);
   localparam logic [SP_EVT_W-1:0] LandCountMax = '1;
 
@@ -53,7 +61,7 @@ module sp_cfg_shadow
       reason = REASON_PRE_ABOVE_DEPTH;
     end else if (stage_count == '0) begin
       reason = REASON_STAGES_ZERO;
-    end else if (stage_count > StagesMax) begin
+    end else if ({1'b0, stage_count} > StagesMax) begin
       reason = REASON_STAGES_ABOVE_MAX;
     end else if (gnt_limit == '0) begin
       reason = REASON_GNT_LIMIT_ZERO;
@@ -89,6 +97,7 @@ module sp_cfg_shadow
   logic land;
   logic reject;
   logic staged_write;
+  cfg_t land_cfg;
 
   assign staged_reason = check_cfg(
       staged_q.pre_count, staged_q.stage_count, staged_q.gnt_limit, staged_q.capture_mode
@@ -97,11 +106,16 @@ module sp_cfg_shadow
   assign commit_act = commit_i && !pending_q;
   assign cancel_act = cancel_i && pending_q;
   assign reject = commit_act && !staged_valid;
-  // Everything but idle_next is known from flops early in the cycle, so the landing is one gate
-  // behind the sequencer's idle_next.
+  // idle_next is the latest input of the E stage (it follows the fault vector through the
+  // comparators), and everything else is known from flops and commands early in the cycle. So
+  // the copy that would be active after an idle_next cycle is formed first, and idle_next alone
+  // selects it: one mux behind idle_next into the active copy and into next_o, and the active
+  // copy can change only at the end of an idle_next cycle by construction.
   assign land_ready = (pending_q && !cancel_i) || (commit_act && staged_valid);
+  assign land_cfg = land_ready ? staged_q : active_q;
   assign land = land_ready && idle_next_i;
-  // The lock covers the COMMIT cycle too, so the copy that lands is the copy validated.
+  // The lock covers the COMMIT cycle too, whatever its outcome, so the copy that lands is the
+  // copy validated.
   assign staged_write = stg_we_i && !pending_q && !commit_i;
 
   always_comb begin
@@ -149,8 +163,8 @@ module sp_cfg_shadow
       if (staged_write) begin
         staged_q <= stg_cfg_i;
       end
-      if (land) begin
-        active_q <= staged_q;
+      if (idle_next_i) begin
+        active_q <= land_cfg;
       end
       state_q      <= state_d;
       reason_q     <= reason_d;
@@ -164,7 +178,7 @@ module sp_cfg_shadow
 
   assign staged_o            = staged_q;
   assign active_o            = active_q;
-  assign next_o              = land ? staged_q : active_q;
+  assign next_o              = idle_next_i ? land_cfg : active_q;
   assign landed_o            = land;
   assign rejected_o          = reject;
   assign status_o.state      = state_q;
@@ -182,7 +196,10 @@ module sp_cfg_shadow
   // State invariants are checked from the second edge of each attempt ("##1"): random initial
   // state can meet a clock edge at time zero, before the bench has driven the reset.
 
-  // The active copy changes only at the end of a landing cycle, and a landing needs idle_next.
+  // Safe reconfiguration: the active copy changes only at the end of an idle_next cycle, and
+  // only by a landing, which takes the staged copy as validated.
+  a_active_after_idle_next :
+  assert property (!idle_next_i |=> $stable(active_q));
   a_active_changes_on_land :
   assert property (!land |=> $stable(active_q));
   a_active_takes_staged :
@@ -194,12 +211,16 @@ module sp_cfg_shadow
   assert property (landed_o |-> (pending_q && !cancel_i) || (commit_act && staged_valid));
   a_no_land_while_not_pending :
   assert property (!pending_q && !commit_i |-> !landed_o);
+  a_no_land_on_cancel :
+  assert property (cancel_i && pending_q |-> !landed_o);
   // A pending commit lands at the first idle_next, so pending never survives one.
   a_pending_lands_at_idle :
   assert property (pending_q && idle_next_i && !cancel_i |-> landed_o);
-  // The staged copy is locked while pending.
+  // The staged copy is locked while pending and in the COMMIT cycle.
   a_staged_locked :
-  assert property (pending_q |=> $stable(staged_q));
+  assert property (pending_q || commit_i |=> $stable(staged_q));
+  a_staged_written :
+  assert property (stg_we_i && !pending_q && !commit_i |=> staged_q == $past(stg_cfg_i));
   // Only validated copies become active.
   a_active_valid :
   assert property (##1 check_cfg(
@@ -207,12 +228,42 @@ module sp_cfg_shadow
   ) == REASON_NONE);
   a_pending_valid :
   assert property (##1 pending_q |-> staged_valid);
-  // The pending flop mirrors the state.
+  // Commit status: the pending flop mirrors the state; a reason is shown exactly while the
+  // state is REJECTED; each event leaves its state.
   a_pending_state :
   assert property (##1 pending_q == (state_q == COMMIT_PENDING));
+  a_reason_iff_rejected :
+  assert property (##1 (reason_q != REASON_NONE) == (state_q == COMMIT_REJECTED));
+  a_reject_status :
+  assert property (rejected_o |=> state_q == COMMIT_REJECTED && reject_err_q);
+  a_reject_reason :
+  assert property (rejected_o |=> reason_q == $past(staged_reason));
+  a_land_status :
+  assert property (landed_o |=> state_q == COMMIT_LANDED && !pending_q);
+  a_cancel_status :
+  assert property (cancel_i && pending_q |=> state_q == COMMIT_CANCELLED && !pending_q);
+  a_commit_while_pending_noop :
+  assert property (commit_i && pending_q && !cancel_i && !idle_next_i |=>
+                   state_q == COMMIT_PENDING && reason_q == REASON_NONE);
   a_land_or_reject :
   assert property (!(landed_o && rejected_o));
-  // The next-cycle copy is the active copy outside a landing cycle.
+  // The reject error is sticky until CLEAR; the landed count clears with CLEAR, a landing in
+  // its cycle counts, and it saturates.
+  a_reject_err_sticky :
+  assert property (reject_err_q && !clear_i |=> reject_err_q);
+  a_land_count_clear :
+  assert property (clear_i |=> land_count_q == SP_EVT_W'($past(landed_o)));
+  a_land_count_holds :
+  assert property (!clear_i && !landed_o |=> $stable(land_count_q));
+  logic [SP_EVT_W-1:0] land_count_inc;
+  logic                land_count_step;
+  assign land_count_inc  = land_count_q + SP_EVT_W'(1);
+  assign land_count_step = !clear_i && landed_o && (land_count_q != LandCountMax);
+  a_land_count_steps :
+  assert property (land_count_step |=> land_count_q == $past(land_count_inc));
+  a_land_count_saturates :
+  assert property (!clear_i && (land_count_q == LandCountMax) |=> land_count_q == LandCountMax);
+  // The next-cycle copy is the active copy outside a landing cycle, the staged one in it.
   a_next_is_active :
   assert property (!landed_o |-> next_o == active_q);
   a_next_is_staged :

@@ -18,8 +18,11 @@ module sp_trig_cmp
   logic                   addr_ok;
   logic                   data_ok;
   logic                   id_ok;
-  logic                   fault_ok;
-  logic                   terms;
+  logic                   fields_ok;
+  logic                   no_fault_term;
+  logic                   fault_hit;
+  logic                   match_if_hit;
+  logic                   match_if_no_hit;
 
   always_comb begin
     ctrl                 = '0;
@@ -41,14 +44,20 @@ module sp_trig_cmp
   assign addr_ok = ((tap_i.addr ^ stage_cfg_i.addr_value) & stage_cfg_i.addr_mask) == '0;
   assign data_ok = ((data ^ stage_cfg_i.data_value) & stage_cfg_i.data_mask) == '0;
   assign id_ok = ((id ^ stage_cfg_i.id_value) & stage_cfg_i.id_mask) == '0;
-  assign fault_ok = (stage_cfg_i.fault_mask == '0) || ((fault_i & stage_cfg_i.fault_mask) != '0);
+  assign fields_ok = ctrl_ok && addr_ok && data_ok && id_ok;
 
-  assign terms = ctrl_ok && addr_ok && data_ok && id_ok && fault_ok;
-  assign match_o = terms ^ stage_cfg_i.invert;
+  // The fault vector is the latest input of the E stage (behind the checkers' compares), so the
+  // match is formed for both outcomes of the fault term from the tap fields and the settings,
+  // and the fault hit only selects: one AND-OR and one mux behind the fault vector.
+  assign no_fault_term = stage_cfg_i.fault_mask == '0;
+  assign fault_hit = (fault_i & stage_cfg_i.fault_mask) != '0;
+  assign match_if_hit = fields_ok ^ stage_cfg_i.invert;
+  assign match_if_no_hit = (fields_ok && no_fault_term) ^ stage_cfg_i.invert;
+  assign match_o = fault_hit ? match_if_hit : match_if_no_hit;
 
-  // The counter fields belong to the sequencer, not to the comparator.
-  logic unused_cnt_fields;
-  assign unused_cnt_fields = ^{
+  // The counter fields belong to the sequencer, the separate window bits to the trace record.
+  logic unused_fields;
+  assign unused_fields = ^{
       stage_cfg_i.consecutive,
       stage_cfg_i.repeat_count,
       stage_cfg_i.timeout,
@@ -58,6 +67,12 @@ module sp_trig_cmp
 
 `ifndef SYNTHESIS
   // Deferred checks: the comparator has no clock, so they run once the inputs have settled.
+  // The match equals the specification's form: all terms, then the invert bit.
+  logic spec_terms;
+  assign spec_terms = fields_ok && (no_fault_term || fault_hit);
+  always_comb begin
+    a_match_def : assert final (match_o == (spec_terms ^ stage_cfg_i.invert));
+  end
   // A stage with every mask zero matches every cycle, or none when inverted.
   always_comb begin
     if (stage_cfg_i.ctrl_mask == '0 && stage_cfg_i.addr_mask == '0 &&

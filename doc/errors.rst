@@ -24,6 +24,11 @@ Logged: the slave error log keeps the cause and address of the first error since
 CLEAR and counts every error (16 bits, saturating); each logged error raises the
 SLAVE_ERROR interrupt cause.
 
+A slave read is answered with an error or with data, never both; the cause of a read is
+decided in its S1 cycle from the state at the start of that cycle (a trace read sees the
+capture state of its S1 cycle). A command write with a good code never logs an error, even
+when it changes nothing (DISARM in IDLE or DONE, CANCEL with no pending commit).
+
 ``fault_o`` is the status pin: a flop, high while any sticky fault bit with its enable set is
 set. ``irq_o`` is a flop, high while any enabled interrupt cause is pending.
 
@@ -36,4 +41,7 @@ configuration copies, commit state, sticky bits, counters, first-fault record, i
 state, slave pipeline, error log. Data flops and the ring's contents are not reset and are
 not trusted afterwards (the valid count is 0). Reads outstanding on the watched port before
 the reset are unknown to the checkers after it: their responses are flagged ``ORPHAN_RSP``.
-Slave reads in flight get no response.
+Slave reads in flight get no response, and the slave's grant is low in the first cycle
+after reset. The trace RAM's access enables are reset, so no write or read reaches the ring
+after a reset by chance; an access presented in the cycle in which the reset is asserted is
+lost with it.

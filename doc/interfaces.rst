@@ -104,15 +104,39 @@ Parameters ``TRACE_DEPTH``, ``AUTO_ARM``.
 ``fire_i``       in   logic                the sequencer fires
 ``stage_i``      in   logic [SP_STAGE_W-1:0] current sequencer stage
 ``cfg_i``        in   cfg_t                active configuration
-``arm_i``        in   logic                ARM command
+``arm_i``        in   logic                ARM command (wins over a DISARM)
 ``disarm_i``     in   logic                DISARM command
 ``eval_o``       out  logic                E PRE or POST and no ARM/DISARM
 ``status_o``     out  buf_status_t         F state, counts, positions, timestamp
 ``done_o``       out  logic                E DONE is entered at the end of this cycle
-``rd_req_i``     in   logic                trace read (slave S1)
+``rd_req_i``     in   logic                trace read (slave S1); IDLE or DONE only
 ``rd_index_i``   in   logic [SP_POS_W-1:0] record index r (0 = oldest)
-``rd_data_o``    out  rec_t                record, two cycles after ``rd_req_i``
+``rd_data_o``    out  rec_t                record, two cycles after ``rd_req_i``; holds
+                                           until the next read
 ================ ==== ==================== ============================================
+
+The buffer reads ``pre_count`` (at a first fire) and ``capture_mode`` (every E cycle) of
+``cfg_i``. A read request in PRE or POST is dropped, and an assertion reports it: the slave
+never sends one. A read at an index beyond the valid count returns whatever the ring holds
+there (the slave never sends one either).
+
+``sp_trace_ram``
+----------------
+
+Parameters ``WIDTH``, ``DEPTH``.
+
+================ ==== ==================== ============================================
+``en_i``         in   logic                access this cycle
+``we_i``         in   logic                the access is a write
+``addr_i``       in   logic [clog2(DEPTH)] word address
+``wdata_i``      in   logic [WIDTH]        write data
+``rdata_o``      out  logic [WIDTH]        read data, in the cycle after a read is
+                                           presented; holds until the next read
+================ ==== ==================== ============================================
+
+The caller drives the port from flops (the trace buffer's RAM input flops), so the macro's
+address, data and write-enable pins are flops and its chip enables are a two-level decode of
+them. See :doc:`trace`.
 
 ``sp_slave``
 ------------
@@ -142,7 +166,7 @@ registers and the trace window).
 ``rd_req_o``     out  logic            S1 trace read
 ``rd_index_o``   out  logic [15:0]     record index
 ``rd_data_i``    in   rec_t            record read
-``evt_fault_i``  in   logic            E any enabled fault this cycle
+``evt_fault_i``  in   logic            E any enabled fault this cycle (OR of the vector)
 ``evt_fire_i``   in   logic            E fire
 ``evt_done_i``   in   logic            E DONE entered
 ``evt_landed_i`` in   logic            E commit landed
@@ -150,4 +174,6 @@ registers and the trace window).
 ``irq_o``        out  logic            F ``irq_o`` of the top level
 ================ ==== ================ ==================================================
 
-``survey_probe`` wires the units and owns no logic beyond them.
+``survey_probe`` wires the units and owns no logic beyond them, except the OR of the fault
+vector that forms ``evt_fault_i``; it checks the parameter set at elaboration (see
+:doc:`overview`) and carries the cross-unit assertions.

@@ -82,7 +82,8 @@ trace record ``rec_t``, the status bundles that pass between units and the regis
 
 Legality, checked at elaboration (a failed check stops elaboration with a message):
 
-* ``TRACE_DEPTH`` is a power of two, 16 to 32768.
+* ``TRACE_DEPTH`` is a power of two, 16 to 32768, and the trace window fits the slave's
+  address space (below): with the default ``ADDR_W = 16`` that caps it at 8192.
 * ``1 <= OUTSTANDING <= 2**ID_W``, ``1 <= WR_TRACK``, ``1 <= MAX_GNT_LAT <= 65535``.
 * ``ADDR_W``, ``DATA_W``, ``ID_W``, ``TRIG_STAGES`` and ``CNT_W`` equal the package's
   ``SP_`` values, because they size ``cfg_t`` and ``rec_t``. An instance with other widths
@@ -94,3 +95,16 @@ Legality, checked at elaboration (a failed check stops elaboration with a messag
 
 Non-default ``OUTSTANDING``, ``WR_TRACK``, ``TRACE_DEPTH``, ``MAX_GNT_LAT`` and ``AUTO_ARM``
 need no package change. The unit benches use small values of ``TRACE_DEPTH`` this way.
+
+What the package's fixed ``cfg_t`` and ``rec_t`` imply for other parameter sets:
+
+* ``pre_count``, ``gnt_limit`` and the status positions are 16-bit fields, so TRACE_DEPTH and
+  MAX_GNT_LAT stay within the limits above whatever ``ADDR_W`` is.
+* ``stage_count`` is a 4-bit field, hence ``TRIG_STAGES <= 15``.
+* The record is 128 bits only at the default widths. With another width the ring is a
+  behavioural array (there is no macro of that width), which the layout flow refuses above
+  4096 bits; the same holds for TRACE_DEPTH 64 and 128 at the default widths. Such a build
+  simulates but needs a macro of its own before layout.
+* The parameter registers report ``OUTSTANDING``, ``WR_TRACK``, ``TRIG_STAGES`` and
+  ``RECORD_WORDS`` in 8-bit fields, truncated (``OUTSTANDING = 256`` with ``ID_W = 8`` reads
+  0).

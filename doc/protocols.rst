@@ -40,8 +40,10 @@ Slave port
 The slave uses the same request/grant protocol, word-addressed: ``addr`` selects a 32-bit
 register or a trace word (``DATA_W`` bits, registers zero-extended).
 
-* ``slv_gnt_o`` comes from a flop. It is low in reset and high from the first cycle after
-  reset: the slave takes one request per cycle and never back-pressures.
+* ``slv_gnt_o`` comes from a flop. It is low in reset and in the first cycle after reset
+  (the cycle in which ``rst_ni`` is released, up to the first clock edge with ``rst_ni``
+  high), and high from the next cycle on: the slave takes one request per cycle and never
+  back-pressures. A request presented while the grant is low is not accepted.
 * The slave registers ``slv_req_i`` at every edge; a request is accepted in a cycle with
   ``req && gnt``.
 * Writes are posted: no response. Their side effects take place at the end of the cycle
@@ -49,17 +51,20 @@ register or a trace word (``DATA_W`` bits, registers zero-extended).
 * Every read gets exactly one response, in request order, with the request's ``id``, with
   ``rvalid`` high in the **fourth cycle after the handshake cycle** (read latency 4). An
   error response has ``err`` set and ``rdata`` zero. All other response fields are zero
-  when ``rvalid`` is low.
-* A reset drops reads in flight: they get no response.
+  when ``rvalid`` is low. The response flops are reset, so the response is zero from reset.
+* A reset drops reads in flight: they get no response. A read accepted in the cycle of an
+  ARM, or just before one, is answered normally (see :doc:`trace`).
 
 ::
 
-   cycle        R     R+1   R+2   R+3   R+4
-   req/gnt    ‾‾‾‾‾‾\________________________   read accepted in R
-   stage       S0 in  S1    S2    S3    out
-               flops  decode RAM  word  rvalid, rdata, id, err from flops
-                     (trace: RAM address flops loaded at the end of R+1,
+   cycle        R     R+1    R+2     R+3   R+4
+   req/gnt    ‾‾‾‾‾‾\_________________________   read accepted in R
+   stage       S0 in  S1     S2      S3    out
+               flops  decode select  word  rvalid, rdata, id, err from flops
+                     (trace: RAM input flops loaded at the end of R+1,
                       the macro is clocked at the end of R+2, its data is used in R+3)
 
-Register reads follow the same pipeline (the value is taken in S1 and carried down), so
-every read has the same latency and responses stay in order.
+Register reads follow the same pipeline, so every read has the same latency and responses
+stay in order. The value is taken in S1: the fixed register and the configuration word are
+each selected and registered there, and S2 picks one of the two, so the read multiplexer is
+split over two stages.

@@ -4,7 +4,10 @@ Register map
 Word addresses on the slave port. Registers are 32 bits, zero-extended to ``DATA_W``.
 Reserved bits read 0 and are ignored on write. Access: RO read-only, RW read-write,
 W1C write one to clear, WO write-only (reads return 0 without error). Any address not in
-this map is unmapped.
+this map is unmapped: a read returns an error response (``RD_UNMAPPED``), a write is
+dropped (``WR_UNMAPPED``). Among them are 0x007-0x00F, 0x013-0x01F, 0x02A-0x02F,
+0x035-0x037, 0x03E-0x03F and 0x042-0x0FF. A register's value is taken in the read's decode
+cycle S1 (see :doc:`protocols`).
 
 Identification and parameters
 -----------------------------
@@ -16,8 +19,9 @@ addr    name                 acc  content
 0x001   REG_VERSION          RO   0x0001_0000 (major 1, minor 0)
 0x002   REG_PARAM_WIDTHS     RO   [7:0] ADDR_W, [15:8] DATA_W, [23:16] ID_W, [31:24] CNT_W
 0x003   REG_PARAM_COUNTS     RO   [7:0] OUTSTANDING, [15:8] WR_TRACK, [23:16] TRIG_STAGES,
-                                  [31:24] RECORD_WORDS
-0x004   REG_PARAM_DEPTH      RO   TRACE_DEPTH
+                                  [31:24] RECORD_WORDS (each field the low 8 bits of
+                                  the value, so 256 reads as 0)
+0x004   REG_PARAM_DEPTH      RO   TRACE_DEPTH (full value)
 0x005   REG_PARAM_GNT        RO   [15:0] MAX_GNT_LAT, [16] AUTO_ARM, [31:24] TS_W
 0x006   REG_PARAM_TRACE_BASE RO   first word address of the trace window
 ======= ==================== ==== ===================================================
@@ -29,18 +33,20 @@ Commands and interrupts
 addr    name                 acc  content
 ======= ==================== ==== ===================================================
 0x010   REG_COMMAND          WO   [3:0] command code: 1 ARM, 2 DISARM, 3 COMMIT,
-                                  4 CANCEL, 5 SW_TRIGGER, 6 CLEAR. Any other code is
-                                  dropped and logged (``WR_BAD_COMMAND``)
+                                  4 CANCEL, 5 SW_TRIGGER, 6 CLEAR. Codes 0 and 7-15
+                                  are dropped and logged (``WR_BAD_COMMAND``)
 0x011   REG_IRQ_ENABLE       RW   [5:0] interrupt enables, reset 0
 0x012   REG_IRQ_PENDING      W1C  [5:0] pending causes, reset 0
 ======= ==================== ==== ===================================================
 
-A command acts in its S1 cycle. CLEAR clears the fault sticky bits, fault counters and
+A command acts in its S1 cycle; the slave takes one request per cycle, so at most one
+command acts in a cycle. CLEAR clears the fault sticky bits, fault counters and
 first-fault record, the trigger counter, the landed-commit counter, the reject error and the
 slave error log. It does not touch interrupt pending bits or the configuration.
 
 Interrupt causes (bit: cause, set in the cycle of the event): 0 FAULT (a cycle with any
-enabled fault), 1 TRIGGER (a fire), 2 CAPTURE_DONE (entry into DONE), 3 COMMIT_LANDED,
+enabled fault: the OR of the E-stage fault vector, whose bits are already gated by
+``fault_en``), 1 TRIGGER (a fire), 2 CAPTURE_DONE (entry into DONE), 3 COMMIT_LANDED,
 4 COMMIT_REJECTED, 5 SLAVE_ERROR (an error logged). A pending bit is cleared by writing 1;
 an event in the same cycle as the clear keeps it set. ``irq_o`` is a flop of
 ``|(pending & enable)`` after this cycle's update.
@@ -57,16 +63,16 @@ addr    name                 acc  content
 0x022   REG_TRACE_OLDEST     RO   position of the oldest valid record
 0x023   REG_TRACE_TRIG       RO   [15:0] trigger record index, [31] trigger placed
 0x024   REG_TRACE_WPTR       RO   write pointer (next position written)
-0x025   REG_TIMESTAMP        RO   free-running timestamp
+0x025   REG_TIMESTAMP        RO   free-running timestamp, low 32 bits (not cleared by ARM)
 0x026   REG_TRIG_COUNT       RO   fires since ARM or CLEAR (saturating)
-0x027   REG_TRIG_TS          RO   timestamp of the last fire
+0x027   REG_TRIG_TS          RO   timestamp of the last fire, low 32 bits
 0x028   REG_COMMIT_STATUS    RO   [2:0] commit state (0 NONE, 1 PENDING, 2 LANDED,
                                   3 REJECTED, 4 CANCELLED), [11:8] reason code,
                                   [16] reject error (sticky)
 0x029   REG_COMMIT_COUNT     RO   landed commits (saturating)
 0x030   REG_FAULT_STICKY     W1C  [5:0] sticky fault bits
 0x031   REG_FF_INFO          RO   [5:0] first-fault vector, [31] valid
-0x032   REG_FF_TS            RO   first-fault timestamp
+0x032   REG_FF_TS            RO   first-fault timestamp, low 32 bits
 0x033   REG_FF_ID            RO   [7:0] request id, [15:8] response id
 0x034   REG_FF_ADDR          RO   tapped address of the first-fault cycle
 0x038+k REG_FAULT_COUNTk     RO   event counter of fault code k (k = 0..5)
@@ -77,8 +83,10 @@ addr    name                 acc  content
 
 Slave error causes: 1 ``RD_UNMAPPED``, 2 ``RD_TRACE_RUNNING``, 3 ``RD_TRACE_RANGE``,
 4 ``WR_UNMAPPED``, 5 ``WR_READ_ONLY``, 6 ``WR_STAGED_LOCKED``, 7 ``WR_BAD_COMMAND``.
-Writes to RO registers (0x000-0x006, 0x020-0x029, 0x031-0x03D, 0x040-0x041), to the active
-configuration and to the trace window are ``WR_READ_ONLY``.
+Writes to RO registers (0x000-0x006, 0x020-0x029, 0x031-0x034, 0x038-0x03D,
+0x040-0x041), to mapped offsets of the active configuration and to the trace window are
+``WR_READ_ONLY``. The causes are decided in this order: a read-only or writable register
+first, then the staged region, then the active region and the trace window, else unmapped.
 
 Configuration
 -------------
@@ -115,14 +123,28 @@ off    name             content
 +7     STG_ID           [ID_W-1:0] ``id_mask``, [ID_W+7:8] ``id_value``
 ====== ================ ==================================================================
 
-Offsets not listed in a configuration region are unmapped. A write to a mapped staged offset
-while a commit is pending is dropped and logged ``WR_STAGED_LOCKED``.
+Offsets not listed in a configuration region are unmapped (also stage blocks
+``k >= TRIG_STAGES`` and words +8 to +15 of a block). A write to a mapped staged offset
+while a commit is pending is dropped and logged ``WR_STAGED_LOCKED``; a write to an unmapped
+staged offset is ``WR_UNMAPPED`` whether or not a commit is pending.
+
+Staged fields are stored as written, bit for bit within their fields: nothing is checked
+until COMMIT, so a capture mode of 3 or a ``stage_count`` above TRIG_STAGES reads back as
+written and is rejected only at commit (see :doc:`shadow`).
 
 Trace window
 ------------
 
 Record ``r`` (0 = oldest valid), word ``w`` is at ``TRACE_BASE + r * RECORD_WORDS + w``
-(``TRACE_BASE`` = 0x1000 at the defaults: 0x1000-0x1FFF). A read returns an error response
-when the capture state is PRE or POST (``RD_TRACE_RUNNING``), or when ``r`` is not below the
-valid count (``RD_TRACE_RANGE``; in IDLE the valid count is 0). ``TRACE_BASE`` is the
-larger of 0x1000 and ``TRACE_DEPTH * RECORD_WORDS``.
+(``TRACE_BASE`` = 0x1000 at the defaults: 0x1000-0x1FFF). ``TRACE_BASE`` is the larger of
+0x1000 and ``TRACE_DEPTH * RECORD_WORDS``, so the window is aligned to its own size. Only
+``[TRACE_BASE, TRACE_BASE + TRACE_DEPTH * RECORD_WORDS)`` is the trace window; with a
+smaller depth the rest of 0x1000-0x1FFF, and every address above the window, is unmapped.
+
+A read in the window returns an error response when the capture state is PRE or POST
+(``RD_TRACE_RUNNING``, checked first), else when ``r`` is not below the valid count
+(``RD_TRACE_RANGE``; in IDLE the valid count is 0). Writes in the window are dropped and
+logged ``WR_READ_ONLY``.
+
+The window must fit the slave's address space (``2 * TRACE_BASE <= 2**ADDR_W``): with
+``ADDR_W = 16`` TRACE_DEPTH is at most 8192 at four words a record.

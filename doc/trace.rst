@@ -20,12 +20,16 @@ Capture states
                                         └──────┘
 
 * ARM (from any state) clears the write pointer, the record count, the trigger position
-  and the trigger counter, and enters PRE at the end of its command cycle.
-* DISARM in PRE or POST enters DONE; in IDLE or DONE it changes nothing.
+  and the trigger counter, and enters PRE at the end of its command cycle. It does not clear
+  the timestamp. Should ARM and DISARM meet in one cycle, ARM wins (the slave issues one
+  command per cycle, so only a unit bench can drive both).
+* DISARM in PRE or POST enters DONE and raises CAPTURE_DONE; in IDLE or DONE it changes
+  nothing and signals nothing (no ``done``, no CAPTURE_DONE).
 * In POST the buffer enters DONE by itself after its last post-trigger record.
 * ``eval`` = state is PRE or POST, and no ARM or DISARM acts in this cycle. The command
   cycle of ARM or DISARM is neither captured nor evaluated; capture starts with the E cycle
-  after ARM.
+  after ARM. A fire outside ``eval`` (IDLE, DONE, a command cycle) is ignored: nothing is
+  written and no trigger is placed (the sequencer does not fire then anyway).
 * With ``AUTO_ARM = 1`` the buffer leaves reset in PRE with the reset configuration, which
   fires on any enabled fault, so the first fault after power-up is captured.
 
@@ -41,19 +45,26 @@ mode  name               cycles written
 0     ``CAPMODE_ALL``    every cycle (the reset value; the mode of the no-loss target)
 1     ``CAPMODE_ACTIVE`` ``req || rvalid`` or any bit of the fault vector
 2     ``CAPMODE_WINDOW`` ``win`` or any bit of the fault vector
-3     reserved           rejected at commit
+3     reserved           rejected at commit, so never active; the buffer would treat it
+                         like mode 0 (nothing lost)
 ===== ================== ==============================================================
+
+The mode is read from the active configuration in every E cycle, so a commit that lands
+changes it from the next E cycle on, also in POST.
 
 There is no back-pressure: a record is assembled and captured into the RAM input flops in
 its E cycle and written in the next, every cycle if need be. The write pointer wraps at
 TRACE_DEPTH. The timestamp is a free-running ``TS_W``-bit counter, reset to 0, counting
-every cycle; a record carries the value of its E cycle.
+every cycle and wrapping at ``2**TS_W``; ARM does not clear it, so the records of successive
+captures stay comparable. A record carries the value of its E cycle; the status registers
+read its low 32 bits.
 
 Pre-trigger count
 -----------------
 
-``P = max(pre_count, 1)`` at the first fire (``pre_count`` up to TRACE_DEPTH; more is
-rejected at commit). The ring keeps P records up to and including the trigger record and
+``P = max(pre_count, 1)``, with ``pre_count`` read from the active configuration in the
+cycle of the first fire (``pre_count`` up to TRACE_DEPTH; more is rejected at commit). A
+commit that lands after the fire does not move the window. The ring keeps P records up to and including the trigger record and
 ``TRACE_DEPTH - P`` records after it. The trigger record is always kept, so ``P = 0``
 behaves like ``P = 1``: the trigger record is the oldest. ``P = TRACE_DEPTH`` stops capture
 with the trigger record as the newest.
@@ -68,7 +79,13 @@ record is at position 0 while ``n < TRACE_DEPTH``, else at the write pointer. Re
 ``r`` (0 = oldest valid) lives at position ``(oldest + r) mod TRACE_DEPTH``. The trigger
 index is the trigger record's ``r``. Status registers give the state, the valid count, the
 oldest position, the write pointer, the trigger index and whether a trigger was placed.
-DISARM in PRE leaves a window with no trigger.
+DISARM in PRE leaves a window with no trigger; DISARM in POST keeps the trigger and the
+post-trigger records written so far.
+
+Example, TRACE_DEPTH = 1024, P = 512, fire after 2000 records in PRE (the ring is full): the
+trigger record is index 1023 when it is written, 511 more records follow, each moving the
+oldest by one, and the buffer stops with 1024 valid records, the trigger at index 511 and
+the oldest at the write pointer.
 
 Record layout
 -------------
@@ -103,21 +120,43 @@ timestamp takes the rest.
 RAM wrapper
 -----------
 
-``sp_trace_ram`` has one synchronous port (enable, write enable, address, write data) and
-one-cycle read latency: read data is valid in the cycle after the read. For
-``WIDTH = 128`` and TRACE_DEPTH a multiple of 256 it instantiates ``TRACE_DEPTH / 256``
-banks of the ASAP7 macro ``fakeram_256x128`` (256 x 128, one port, no write mask), enables
-only the addressed bank, and selects the read bank with a registered bank index. Other
-parameter sets get a behavioural array (the small unit-test builds). The macro's simulation
-model is the project's own and lives with the testbench sources.
+``sp_trace_ram`` has one synchronous port (enable, write enable, address, write data) with a
+one-cycle read latency: an access presented in a cycle reaches the array at the end of that
+cycle, and read data is valid in the next cycle and **holds until the next read** (writes and
+idle cycles do not change it). The trace buffer drives the port from its RAM input flops, so
+the macro's pins are flops, or for the chip enables a two-level decode of flops. For
+``WIDTH = 128`` and TRACE_DEPTH a multiple of 256 the wrapper instantiates
+``TRACE_DEPTH / 256`` banks of the ASAP7 macro ``fakeram_256x128`` (256 x 128, one port, no
+write mask), enables only the addressed bank, and selects the read bank with a registered
+bank index. The macro's read data is only defined in the cycle after a read (its Liberty
+times ``rd_out`` from every clock edge, with no condition on ``ce_in``), so the wrapper keeps
+the last read word in a holding register. Other parameter sets get a behavioural array (the
+small unit-test builds); the layout flow refuses an array above 4096 bits, so with 128-bit
+records only TRACE_DEPTH 16, 32 and multiples of 256 can be laid out. The macro's
+simulation model is the project's own and lives with the testbench sources; its read data
+is unknown after a write or a cycle without ``ce_in``, so nothing may rely on the macro
+holding it.
 
 Readout and the single port
 ---------------------------
 
-The slave reads record ``r`` word ``w``: it sends the read in its S1 cycle, the buffer loads
-the RAM input flops at the end of S1, the macro is clocked at the end of S1+1, and the
-record is on ``rd_data_o`` in S1+2. Records are written only in PRE and POST and read only in
-IDLE and DONE. The slave refuses a trace read whose S1 cycle sees PRE or POST, and ARM acts
-in its own S1 cycle, so a read accepted before ARM has its RAM cycle at the latest in ARM's
-command cycle while the first capture write reaches the macro two cycles later: a read and a
-capture write never share the port. An assertion checks that they never meet.
+The slave reads record ``r`` word ``w``: it sends the read in its S1 cycle, the RAM
+input flops are loaded at the end of S1, the macro is clocked at the end of S1+1, and the
+record is on ``rd_data_o`` in S1+2, where the slave's S3 takes the word. Records are written
+only in PRE and POST and read only in IDLE and DONE. The slave refuses a trace read whose S1
+cycle sees PRE or POST, and ARM acts in its own S1 cycle, so a read accepted before ARM has
+its macro cycle at the latest at the end of ARM's command cycle and its data in the cycle
+after, while the first capture write reaches the macro at the end of the second cycle after
+ARM: a read and a capture write never share the port, and an ARM never drops or corrupts a
+read response. Should a trace read reach the buffer in PRE or POST all the same, the buffer
+drops it (capture loses nothing) and an assertion reports it.
+
+::
+
+   cycle           A-1        A            A+1          A+2
+   slave           read S1    read S2,     read S3      read response
+                              ARM S1
+   wrapper port    read       -            write rec 0  write rec 1
+   macro edge      -          read         -            write rec 0
+   rd_data_o       -          -            record       record (held)
+   capture state   DONE       DONE         PRE          PRE

@@ -66,6 +66,7 @@ module sp_slave
   localparam int unsigned CfgOffW = $clog2(REG_CFG_REGION_WORDS);
   localparam logic [ADDR_W-1:0] CfgStagedUpper = ADDR_W'(REG_CFG_STAGED_BASE >> CfgOffW);
   localparam logic [ADDR_W-1:0] CfgActiveUpper = ADDR_W'(REG_CFG_ACTIVE_BASE >> CfgOffW);
+  localparam int unsigned CfgCopyBit = $clog2(REG_CFG_ACTIVE_BASE);
 
   // -----------------------------------------------------------------------------------------
   // Elaboration checks
@@ -90,6 +91,10 @@ module sp_slave
   end
   if ((TRACE_DEPTH & (TRACE_DEPTH - 1)) != 0 || TRACE_DEPTH < 16) begin : gen_bad_depth
     $fatal(1, "sp_slave: TRACE_DEPTH must be a power of two of at least 16");
+  end
+  if (((REG_CFG_ACTIVE_BASE >> CfgCopyBit) & 1) != 1 || ((REG_CFG_STAGED_BASE >> CfgCopyBit) & 1) != 0)
+  begin : gen_bad_cfg_map
+    $fatal(1, "sp_slave: the active configuration region must be told apart by one address bit");
   end
   if ((64'(TraceBase) * 64'd2) > (64'd1 << ADDR_W)) begin : gen_bad_window
     $fatal(1, "sp_slave: the trace window does not fit the slave address space");
@@ -269,91 +274,103 @@ module sp_slave
   assign s1_read  = s1_valid_q & ~s1_we_q;
   assign s1_write = s1_valid_q & s1_we_q;
 
-  // Fixed registers: identification, commands, status, fault and error log.
-  logic              fixed_hit;
-  logic              fixed_wr_ok;
-  logic [DATA_W-1:0] fixed_value;
+  // Fixed registers: identification, commands, status, fault and error log, all in the low
+  // page 0x000-0x07F. The page is one compare of the upper address bits; the register is
+  // decoded from the low bits only.
+  localparam int unsigned FixedOffW = 7;
+  localparam logic [3:0] CmdLast = CMD_CLEAR;
+
+  logic                 low_page;
+  logic [FixedOffW-1:0] fixed_off;
+  logic                 fixed_known;
+  logic                 fixed_hit;
+  logic                 fixed_wr_ok;
+  logic [   DATA_W-1:0] fixed_value;
+
+  assign low_page  = (s1_addr_q >> FixedOffW) == '0;
+  assign fixed_off = s1_addr_q[FixedOffW-1:0];
+  assign fixed_hit = low_page && fixed_known;
 
   always_comb begin
-    fixed_hit   = 1'b1;
+    fixed_known = 1'b1;
     fixed_wr_ok = 1'b0;
     fixed_value = '0;
-    case (s1_addr_q)
-      ADDR_W'(REG_MAGIC): fixed_value[31:0] = SP_MAGIC;
-      ADDR_W'(REG_VERSION): fixed_value[31:0] = SP_VERSION;
-      ADDR_W'(REG_PARAM_WIDTHS): begin
+    case (fixed_off)
+      FixedOffW'(REG_MAGIC): fixed_value[31:0] = SP_MAGIC;
+      FixedOffW'(REG_VERSION): fixed_value[31:0] = SP_VERSION;
+      FixedOffW'(REG_PARAM_WIDTHS): begin
         fixed_value[7:0]   = 8'(ADDR_W);
         fixed_value[15:8]  = 8'(DATA_W);
         fixed_value[23:16] = 8'(ID_W);
         fixed_value[31:24] = 8'(CNT_W);
       end
-      ADDR_W'(REG_PARAM_COUNTS): begin
+      FixedOffW'(REG_PARAM_COUNTS): begin
         fixed_value[7:0]   = 8'(OUTSTANDING);
         fixed_value[15:8]  = 8'(WR_TRACK);
         fixed_value[23:16] = 8'(TRIG_STAGES);
         fixed_value[31:24] = 8'(RecordWords);
       end
-      ADDR_W'(REG_PARAM_DEPTH): fixed_value[31:0] = TRACE_DEPTH;
-      ADDR_W'(REG_PARAM_GNT): begin
+      FixedOffW'(REG_PARAM_DEPTH): fixed_value[31:0] = TRACE_DEPTH;
+      FixedOffW'(REG_PARAM_GNT): begin
         fixed_value[15:0]  = 16'(MAX_GNT_LAT);
         fixed_value[16]    = AUTO_ARM;
         fixed_value[31:24] = 8'(SP_TS_W);
       end
-      ADDR_W'(REG_PARAM_TRACE_BASE): fixed_value[31:0] = TraceBase;
-      ADDR_W'(REG_COMMAND): fixed_wr_ok = 1'b1;
-      ADDR_W'(REG_IRQ_ENABLE): begin
+      FixedOffW'(REG_PARAM_TRACE_BASE): fixed_value[31:0] = TraceBase;
+      FixedOffW'(REG_COMMAND): fixed_wr_ok = 1'b1;
+      FixedOffW'(REG_IRQ_ENABLE): begin
         fixed_wr_ok = 1'b1;
         fixed_value[SP_NUM_IRQ-1:0] = irq_enable_q;
       end
-      ADDR_W'(REG_IRQ_PENDING): begin
+      FixedOffW'(REG_IRQ_PENDING): begin
         fixed_wr_ok = 1'b1;
         fixed_value[SP_NUM_IRQ-1:0] = irq_pending_q;
       end
-      ADDR_W'(REG_CAPTURE): begin
+      FixedOffW'(REG_CAPTURE): begin
         fixed_value[1:0] = buf_i.state;
         fixed_value[8+:SP_STAGE_W] = seq_i.stage;
         fixed_value[16] = buf_i.triggered;
       end
-      ADDR_W'(REG_TRACE_VALID): fixed_value[SP_POS_W-1:0] = buf_i.valid_count;
-      ADDR_W'(REG_TRACE_OLDEST): fixed_value[SP_POS_W-1:0] = buf_i.oldest;
-      ADDR_W'(REG_TRACE_TRIG): begin
+      FixedOffW'(REG_TRACE_VALID): fixed_value[SP_POS_W-1:0] = buf_i.valid_count;
+      FixedOffW'(REG_TRACE_OLDEST): fixed_value[SP_POS_W-1:0] = buf_i.oldest;
+      FixedOffW'(REG_TRACE_TRIG): begin
         fixed_value[15:0] = buf_i.trig_index;
         fixed_value[31]   = buf_i.triggered;
       end
-      ADDR_W'(REG_TRACE_WPTR): fixed_value[SP_POS_W-1:0] = buf_i.wptr;
-      ADDR_W'(REG_TIMESTAMP): fixed_value[31:0] = 32'(buf_i.ts);
-      ADDR_W'(REG_TRIG_COUNT): fixed_value[SP_EVT_W-1:0] = seq_i.trig_count;
-      ADDR_W'(REG_TRIG_TS): fixed_value[31:0] = 32'(seq_i.trig_ts);
-      ADDR_W'(REG_COMMIT_STATUS): begin
+      FixedOffW'(REG_TRACE_WPTR): fixed_value[SP_POS_W-1:0] = buf_i.wptr;
+      FixedOffW'(REG_TIMESTAMP): fixed_value[31:0] = 32'(buf_i.ts);
+      FixedOffW'(REG_TRIG_COUNT): fixed_value[SP_EVT_W-1:0] = seq_i.trig_count;
+      FixedOffW'(REG_TRIG_TS): fixed_value[31:0] = 32'(seq_i.trig_ts);
+      FixedOffW'(REG_COMMIT_STATUS): begin
         fixed_value[2:0]  = commit_i.state;
         fixed_value[11:8] = commit_i.reason;
         fixed_value[16]   = commit_i.reject_err;
       end
-      ADDR_W'(REG_COMMIT_COUNT): fixed_value[SP_EVT_W-1:0] = commit_i.land_count;
-      ADDR_W'(REG_FAULT_STICKY): begin
+      FixedOffW'(REG_COMMIT_COUNT): fixed_value[SP_EVT_W-1:0] = commit_i.land_count;
+      FixedOffW'(REG_FAULT_STICKY): begin
         fixed_wr_ok = 1'b1;
         fixed_value[SP_NUM_FAULTS-1:0] = bank_i.sticky;
       end
-      ADDR_W'(REG_FF_INFO): begin
+      FixedOffW'(REG_FF_INFO): begin
         fixed_value[SP_NUM_FAULTS-1:0] = bank_i.first.fault;
         fixed_value[31] = bank_i.first.valid;
       end
-      ADDR_W'(REG_FF_TS): fixed_value[31:0] = 32'(bank_i.first.ts);
-      ADDR_W'(REG_FF_ID): begin
+      FixedOffW'(REG_FF_TS): fixed_value[31:0] = 32'(bank_i.first.ts);
+      FixedOffW'(REG_FF_ID): begin
         fixed_value[SP_ID_W-1:0]   = bank_i.first.req_id;
         fixed_value[8+:SP_ID_W] = bank_i.first.rsp_id;
       end
-      ADDR_W'(REG_FF_ADDR): fixed_value[SP_ADDR_W-1:0] = bank_i.first.addr;
-      ADDR_W'(REG_SERR_INFO): begin
+      FixedOffW'(REG_FF_ADDR): fixed_value[SP_ADDR_W-1:0] = bank_i.first.addr;
+      FixedOffW'(REG_SERR_INFO): begin
         fixed_value[2:0]   = serr_cause_q;
         fixed_value[31:16] = serr_count_q;
       end
-      ADDR_W'(REG_SERR_ADDR): fixed_value[ADDR_W-1:0] = serr_addr_q;
+      FixedOffW'(REG_SERR_ADDR): fixed_value[ADDR_W-1:0] = serr_addr_q;
       default: begin
-        fixed_hit = 1'b0;
+        fixed_known = 1'b0;
         for (int fault_idx = 0; fault_idx < SP_NUM_FAULTS; fault_idx++) begin
-          if (s1_addr_q == ADDR_W'(REG_FAULT_COUNT0 + fault_idx)) begin
-            fixed_hit = 1'b1;
+          if (fixed_off == FixedOffW'(REG_FAULT_COUNT0 + fault_idx)) begin
+            fixed_known = 1'b1;
             fixed_value[SP_EVT_W-1:0] = bank_i.count[fault_idx];
           end
         end
@@ -375,8 +392,9 @@ module sp_slave
   assign cfg_offset = s1_addr_q[CfgOffW-1:0];
   assign cfg_staged_hit = (s1_addr_q >> CfgOffW) == CfgStagedUpper && cfg_offset_mapped(cfg_offset);
   assign cfg_active_hit = (s1_addr_q >> CfgOffW) == CfgActiveUpper && cfg_offset_mapped(cfg_offset);
-  // Select the copy first so that one layout decode serves both regions.
-  assign cfg_value = cfg_read(cfg_active_hit ? active_i : staged_i, cfg_offset);
+  // Select the copy first so that one layout decode serves both regions. The two regions
+  // differ in one address bit, so the copy select comes straight from a request flop.
+  assign cfg_value = cfg_read(s1_addr_q[CfgCopyBit] ? active_i : staged_i, cfg_offset);
 
   assign trace_hit = (s1_addr_q >> WindowW) == TraceBaseUpper;
   assign trace_rec_idx = s1_addr_q[WindowW-1:WordIdxW];
@@ -384,20 +402,19 @@ module sp_slave
   assign trace_running = (buf_i.state == CAP_PRE) || (buf_i.state == CAP_POST);
   assign trace_in_range = SP_POS_W'(trace_rec_idx) < buf_i.valid_count;
 
-  // Read outcome and the value carried down the pipeline.
-  slave_err_e              rd_cause;
-  logic       [DATA_W-1:0] rd_value;
-  logic                    rd_trace;
+  // Read outcome. The value is taken in S1 in two halves, the fixed register and the
+  // configuration word, each registered for S2, which selects between them: the read mux is
+  // split over two stages and the read latency is unchanged.
+  slave_err_e rd_cause;
+  logic       rd_trace;
 
   always_comb begin
     rd_cause = SERR_NONE;
-    rd_value = '0;
     rd_trace = 1'b0;
-    if (fixed_hit) begin
-      rd_value = fixed_value;
-    end else if (cfg_staged_hit || cfg_active_hit) begin
-      rd_value = cfg_value;
+    if (fixed_hit || cfg_staged_hit || cfg_active_hit) begin
+      rd_cause = SERR_NONE;
     end else if (trace_hit) begin
+      // A running capture is reported before the range: in PRE and POST nothing is readable.
       if (trace_running) begin
         rd_cause = SERR_RD_TRACE_RUNNING;
       end else if (!trace_in_range) begin
@@ -410,37 +427,34 @@ module sp_slave
     end
   end
 
-  // Write outcome: one action or one error.
-  slave_err_e wr_cause;
+  // Write outcome: one action or one error. Each writable register is decoded straight from
+  // the low-page bits, so the commands, which gate evaluation in the E cycle, stay shallow.
   logic       wr_command;
   logic       wr_irq_enable;
   logic       wr_irq_pending;
   logic       wr_sticky;
+  logic       cmd_code_bad;
+  slave_err_e wr_cause;
   logic       wr_staged;
 
+  assign wr_command     = low_page && (fixed_off == FixedOffW'(REG_COMMAND));
+  assign wr_irq_enable  = low_page && (fixed_off == FixedOffW'(REG_IRQ_ENABLE));
+  assign wr_irq_pending = low_page && (fixed_off == FixedOffW'(REG_IRQ_PENDING));
+  assign wr_sticky      = low_page && (fixed_off == FixedOffW'(REG_FAULT_STICKY));
+  // Codes 0 and 7..15 name no command.
+  assign cmd_code_bad   = (s1_wdata_q[3:0] < CMD_ARM) || (s1_wdata_q[3:0] > CmdLast);
+
   always_comb begin
-    wr_cause       = SERR_NONE;
-    wr_command     = 1'b0;
-    wr_irq_enable  = 1'b0;
-    wr_irq_pending = 1'b0;
-    wr_sticky      = 1'b0;
-    wr_staged      = 1'b0;
+    wr_cause  = SERR_NONE;
+    wr_staged = 1'b0;
     if (fixed_hit) begin
       if (!fixed_wr_ok) begin
         wr_cause = SERR_WR_READ_ONLY;
-      end else if (s1_addr_q == ADDR_W'(REG_COMMAND)) begin
-        wr_command = 1'b1;
-        if (s1_wdata_q[3:0] < CMD_ARM || s1_wdata_q[3:0] > CMD_CLEAR) begin
-          wr_cause = SERR_WR_BAD_COMMAND;
-        end
-      end else if (s1_addr_q == ADDR_W'(REG_IRQ_ENABLE)) begin
-        wr_irq_enable = 1'b1;
-      end else if (s1_addr_q == ADDR_W'(REG_IRQ_PENDING)) begin
-        wr_irq_pending = 1'b1;
-      end else begin
-        wr_sticky = 1'b1;
+      end else if (wr_command && cmd_code_bad) begin
+        wr_cause = SERR_WR_BAD_COMMAND;
       end
     end else if (cfg_staged_hit) begin
+      // Only a mapped staged offset is locked; an unmapped one stays WR_UNMAPPED below.
       if (commit_i.pending) begin
         wr_cause = SERR_WR_STAGED_LOCKED;
       end else begin
@@ -458,7 +472,7 @@ module sp_slave
   slave_err_e       s1_cause;
   logic             s1_error;
 
-  assign s1_cmd = s1_write & wr_command;
+  assign s1_cmd = s1_write && wr_command;
   assign s1_cmd_code = s1_wdata_q[3:0];
   assign s1_cause = s1_read ? rd_cause : (s1_write ? wr_cause : SERR_NONE);
   assign s1_error = s1_cause != SERR_NONE;
@@ -470,7 +484,7 @@ module sp_slave
   assign cmd_sw_trig_o = s1_cmd && s1_cmd_code == CMD_SW_TRIGGER;
   assign cmd_clear_o = s1_cmd && s1_cmd_code == CMD_CLEAR;
 
-  assign sticky_clr_o = (s1_write & wr_sticky) ? s1_wdata_q[SP_NUM_FAULTS-1:0] : '0;
+  assign sticky_clr_o = (s1_write && wr_sticky) ? s1_wdata_q[SP_NUM_FAULTS-1:0] : '0;
 
   assign stg_we_o = s1_write & wr_staged;
   assign stg_cfg_o = cfg_merge(staged_i, cfg_offset, s1_wdata_q);
@@ -520,9 +534,9 @@ module sp_slave
     irq_event[IRQ_SLAVE_ERROR] = s1_error;
   end
 
-  assign irq_pending_clr = (s1_write & wr_irq_pending) ? s1_wdata_q[SP_NUM_IRQ-1:0] : '0;
+  assign irq_pending_clr = (s1_write && wr_irq_pending) ? s1_wdata_q[SP_NUM_IRQ-1:0] : '0;
   assign irq_pending_d = (irq_pending_q & ~irq_pending_clr) | irq_event;
-  assign irq_enable_d = (s1_write & wr_irq_enable) ? s1_wdata_q[SP_NUM_IRQ-1:0] : irq_enable_q;
+  assign irq_enable_d = (s1_write && wr_irq_enable) ? s1_wdata_q[SP_NUM_IRQ-1:0] : irq_enable_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -546,7 +560,11 @@ module sp_slave
   logic                s2_err_q;
   logic                s2_trace_q;
   logic [WordIdxW-1:0] s2_word_q;
-  logic [  DATA_W-1:0] s2_value_q;
+  logic                s2_fixed_q;
+  logic                s2_cfg_q;
+  logic [  DATA_W-1:0] s2_fixed_value_q;
+  logic [  DATA_W-1:0] s2_cfg_value_q;
+  logic [  DATA_W-1:0] s2_value;
   logic                s3_valid_q;
   logic [    ID_W-1:0] s3_id_q;
   logic                s3_err_q;
@@ -570,13 +588,19 @@ module sp_slave
     s2_err_q   <= rd_cause != SERR_NONE;
     s2_trace_q <= rd_trace;
     s2_word_q  <= trace_word;
-    s2_value_q <= rd_value;
+    s2_fixed_q <= fixed_hit;
+    s2_cfg_q   <= cfg_staged_hit || cfg_active_hit;
+    s2_fixed_value_q <= fixed_value;
+    s2_cfg_value_q <= cfg_value;
     s3_id_q    <= s2_id_q;
     s3_err_q   <= s2_err_q;
     s3_trace_q <= s2_trace_q;
     s3_word_q  <= s2_word_q;
-    s3_value_q <= s2_value_q;
+    s3_value_q <= s2_value;
   end
+
+  // Errors and trace reads carry a zero value; the trace word is selected in S3.
+  assign s2_value = s2_fixed_q ? s2_fixed_value_q : (s2_cfg_q ? s2_cfg_value_q : '0);
 
   logic     [SP_RECORD_WORDS-1:0][SP_DATA_W-1:0] rec_words;
   slv_rsp_t                                      rsp_d;
@@ -611,6 +635,8 @@ module sp_slave
   // -----------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
   logic read_accept;
+  logic rd_err;
+  assign rd_err = rd_cause != SERR_NONE;
   assign read_accept = slv_req_i.req && slv_gnt_o && !slv_req_i.we;
 
   // The grant is high from the first cycle after reset on.
@@ -660,6 +686,30 @@ module sp_slave
   rd_index_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    rd_req_o |-> rd_index_o < buf_i.valid_count);
+
+  // The grant is low in the first cycle after reset, and high from the next on.
+  gnt_low_after_reset_a :
+  assert property (@(posedge clk_i) $rose(rst_ni) |-> !slv_gnt_o);
+
+  // An error response is exactly a read decoded with a cause, and every cause is logged.
+  rsp_err_matches_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_read |-> ##3 (slv_rsp_o.err == $past(
+      rd_err, 3
+  )));
+  error_logged_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_error && !cmd_clear_o |=>
+      (serr_cause_q != SERR_NONE) && (serr_count_q != '0));
+
+  // irq_o is the enabled pending causes, and an event in the cycle of its W1C stays pending.
+  irq_matches_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o == |(irq_pending_q & irq_enable_q));
+  irq_event_pending_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   irq_event != '0 |=> (irq_pending_q & $past(
+      irq_event
+  )) == $past(
+      irq_event
+  ));
 
   no_staged_write_while_pending_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stg_we_o |-> !commit_i.pending);

@@ -79,7 +79,14 @@ module sp_trace_buf
     endcase
   end
 
-  assign cap_we     = eval && (qualify || fire_i);
+  // The fire arrives last in the E cycle (after the comparators), so every control term is
+  // formed from flops and early inputs first and the fire only joins at the final gate.
+  logic cap_early;  // written whatever the fire: the cycle qualifies
+  logic done_early;  // DONE is entered whatever the fire
+  logic done_on_fire;  // DONE is entered if this cycle fires
+
+  assign cap_early  = eval && qualify;
+  assign cap_we     = cap_early || (eval && fire_i);
   assign first_fire = eval && fire_i && (state_q == CAP_PRE);
   assign post_write = cap_we && (state_q == CAP_POST);
 
@@ -121,7 +128,15 @@ module sp_trace_buf
     end
   end
   assign post_records = PtrW'(SP_POS_W'(TRACE_DEPTH) - pre_records);
-  assign post_none    = (32'(pre_records) == TRACE_DEPTH);
+  assign post_none = (32'(pre_records) == TRACE_DEPTH);
+
+  // DISARM stops an armed buffer; the last post-trigger record and a first fire with
+  // P = TRACE_DEPTH stop it by themselves. DISARM in IDLE or DONE signals nothing.
+  assign done_early = (!arm_i && disarm_i && armed)
+                      || (cap_early && (state_q == CAP_POST) && post_last);
+  assign done_on_fire = eval && (((state_q == CAP_POST) && post_last)
+                                 || ((state_q == CAP_PRE) && post_none));
+  assign done_o = done_early || (fire_i && done_on_fire);
 
   always_comb begin
     state_d      = state_q;
@@ -132,7 +147,6 @@ module sp_trace_buf
     triggered_d  = triggered_q;
     trig_index_d = trig_index_q;
     post_left_d  = post_left_q;
-    done_o       = 1'b0;
 
     if (arm_i) begin
       // ARM from any state restarts the window; it wins over a DISARM in the same cycle.
@@ -146,7 +160,6 @@ module sp_trace_buf
     end else if (disarm_i) begin
       if (armed) begin
         state_d = CAP_DONE;
-        done_o  = 1'b1;
       end
     end else begin
       if (cap_we) begin
@@ -164,7 +177,6 @@ module sp_trace_buf
         post_left_d  = post_records;
         if (post_none) begin
           state_d = CAP_DONE;
-          done_o  = 1'b1;
         end else begin
           state_d = CAP_POST;
         end
@@ -177,7 +189,6 @@ module sp_trace_buf
         end
         if (post_last) begin
           state_d = CAP_DONE;
-          done_o  = 1'b1;
         end
       end
     end
@@ -205,7 +216,8 @@ module sp_trace_buf
     end
   end
 
-  // Free-running timestamp: a record carries the value of its E cycle.
+  // Free-running timestamp: a record carries the value of its E cycle. ARM does not clear it, so
+  // the timestamps of successive captures stay comparable; it wraps at 2**TS_W.
   logic [SP_TS_W-1:0] ts_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -253,11 +265,11 @@ module sp_trace_buf
   // Capture writes and readout reads share one RAM port and never meet on it. A write needs
   // eval, so PRE or POST; a read is taken only in IDLE or DONE. The slave refuses a trace read
   // whose S1 cycle sees PRE or POST, and ARM acts in its own S1 cycle with eval low. So a read
-  // accepted before ARM loads the input flops at the end of its S1 cycle, at the latest the
-  // cycle before ARM, and clocks the macro at the latest at the end of ARM's command cycle; the
-  // first capture write loads the flops at the end of the first E cycle after ARM and clocks
-  // the macro one cycle later. A read request in PRE or POST breaks that contract: it is
-  // dropped, so capture loses nothing, and an assertion flags it.
+  // accepted before ARM reaches the RAM input flops at the end of its S1 cycle, at the
+  // latest the cycle before ARM, and clocks the macro at the latest at the end of ARM's command
+  // cycle; the first capture write reaches the input flops at the end of the first E cycle
+  // after ARM and clocks the macro one cycle later. A read request in PRE or POST breaks that
+  // contract: it is dropped, so capture loses nothing, and an assertion flags it.
   logic                rd_en;
   logic [    PtrW-1:0] rd_pos;
   logic                ram_en_q;
@@ -269,6 +281,8 @@ module sp_trace_buf
   assign rd_en  = rd_req_i && !armed;
   assign rd_pos = oldest_q + rd_index_i[PtrW-1:0];
 
+  // The RAM's inputs are flops: the access enables are control state, address and record are
+  // loaded every cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ram_en_q <= 1'b0;
@@ -280,7 +294,7 @@ module sp_trace_buf
   end
 
   // The address follows the state, not the late write enable: PRE and POST address the write
-  // pointer, IDLE and DONE the readout position. The record is loaded every cycle.
+  // pointer, IDLE and DONE the readout position.
   always_ff @(posedge clk_i) begin
     ram_addr_q  <= armed ? wptr_q : rd_pos;
     ram_wdata_q <= rec;
@@ -291,6 +305,7 @@ module sp_trace_buf
       .DEPTH(TRACE_DEPTH)
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .en_i   (ram_en_q),
       .we_i   (ram_we_q),
       .addr_i (ram_addr_q),
@@ -298,14 +313,13 @@ module sp_trace_buf
       .rdata_o(ram_rdata)
   );
 
+  // Read data is valid two cycles after rd_req_i (input flops, then the RAM's one cycle) and
+  // holds until the next read.
   assign rd_data_o = rec_t'(ram_rdata);
 
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
   // Assertions sample rst_ni at the clock for disable iff; that is no synchronous reset logic.
-  // Backs up the elaboration check in builds that turn elaboration errors into warnings.
-  a_depth_legal :
-  assert property (@(posedge clk_i) DepthLegal);
   a_state_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(state_q));
   // IDLE is left by ARM only and never re-entered.
@@ -316,8 +330,19 @@ module sp_trace_buf
     a_no_idle_with_auto_arm :
     assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != CAP_IDLE);
   end
-  a_eval_needs_armed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) eval_o |-> armed);
+  // ARM from any state restarts an empty window in PRE.
+  a_arm_restarts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arm_i |=>
+      (state_q == CAP_PRE) && (wptr_q == '0) && (valid_q == '0) && !triggered_q && !full_q);
+  // A fire outside evaluation changes nothing of the window.
+  a_fire_outside_eval_ignored :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (fire_i && !eval && !arm_i) |=> $stable(
+      triggered_q
+  ) && $stable(
+      wptr_q
+  ) && $stable(
+      trig_index_q
+  ));
 
   // Counts and positions stay inside the ring and agree with the write pointer.
   a_valid_bound :
@@ -327,9 +352,22 @@ module sp_trace_buf
       valid_q == (full_q ? DepthCount : CountW'(wptr_q)));
   a_oldest_matches_wptr :
   assert property (@(posedge clk_i) disable iff (!rst_ni) oldest_q == (full_q ? wptr_q : '0));
+  // One record per written cycle, none otherwise.
+  a_wptr_advances :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !arm_i |=> (wptr_q == ($past(
+      cap_we
+  ) ? $past(
+      wptr_inc
+  ) : $past(
+      wptr_q
+  ))));
   a_trig_index_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       triggered_q |-> (CountW'(trig_index_q) < valid_q));
+  // Right after the first fire its record is the newest valid one.
+  a_trigger_newest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) first_fire |=>
+      triggered_q && (CountW'(trig_index_q) + 1'b1 == valid_q));
   a_post_has_trigger :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == CAP_POST) |-> triggered_q);
 
@@ -342,22 +380,19 @@ module sp_trace_buf
   assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == CAP_POST) |->
       ((32'(valid_q) - 32'(trig_index_q) + 32'(post_left_q)) <= TRACE_DEPTH));
 
-  // A capture write and a readout read never want the single port in the same cycle.
-  a_no_read_during_capture :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(cap_we && rd_req_i));
-  a_port_one_use :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(cap_we && rd_en));
-  a_write_only_when_armed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (ram_en_q && ram_we_q) |-> $past(armed));
+  // The slave never asks for a trace read while capture runs (it refuses them), so a read and
+  // a capture write never want the single port in the same cycle.
+  a_no_read_when_armed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req_i |-> !armed);
+  a_timestamp_counts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> ts_q == $past(ts_q) + 1'b1);
 
   // done_o marks exactly the entries into DONE.
+  a_done_is_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      done_o == ((state_d == CAP_DONE) && (state_q != CAP_DONE)));
   a_done_enters_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |=> (state_q == CAP_DONE));
-  a_done_entry_flagged :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q != CAP_DONE) ##1
-      (state_q == CAP_DONE) |-> $past(
-      done_o
-  ));
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -1,13 +1,14 @@
-// sp_trace_ram: single-port RAM wrapper of the trace ring, one synchronous port, read data valid
-// in the cycle after the read. At WIDTH = 128 and DEPTH a multiple of 256 it is built from ASAP7
-// fakeram_256x128 banks with only the addressed bank enabled; other sizes get a behavioural array.
-// A write leaves the read data unchanged, as the macro does.
+// sp_trace_ram: single-port RAM wrapper of the trace ring, one synchronous port with a one-cycle
+// read latency; read data holds until the next read. At WIDTH = 128 and DEPTH a multiple of 256
+// it is built from ASAP7 fakeram_256x128 banks with only the addressed bank enabled; other sizes
+// get a behavioural array.
 
 module sp_trace_ram #(
     parameter int unsigned WIDTH = 128,
     parameter int unsigned DEPTH = 1024
 ) (
     input  logic                     clk_i,
+    input  logic                     rst_ni,
     input  logic                     en_i,
     input  logic                     we_i,
     input  logic [$clog2(DEPTH)-1:0] addr_i,
@@ -29,38 +30,44 @@ module sp_trace_ram #(
     $fatal(1, "sp_trace_ram: WIDTH must be at least 1");
   end
 
+  // The caller drives the port from flops (the RAM's inputs are flops), so the macro samples
+  // them at the next edge: one-cycle read latency. rd_valid_q marks the cycle after a read,
+  // the only cycle in which the macro's read data is defined.
+  logic rd_access;
+  logic rd_valid_q;
+
+  assign rd_access = en_i && !we_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+    end else begin
+      rd_valid_q <= rd_access;
+    end
+  end
+
   if (UseMacro) begin : gen_macro
     localparam int unsigned NumBanks = DEPTH / MacroWords;
+    localparam int unsigned BankW = (NumBanks > 1) ? $clog2(NumBanks) : 1;
 
-    logic [NumBanks-1:0]                 bank_en;
-    logic [NumBanks-1:0][MacroWidth-1:0] bank_rdata;
+    logic [  NumBanks-1:0]                 bank_ce;
+    logic [  NumBanks-1:0][MacroWidth-1:0] bank_rdata;
+    logic [     BankW-1:0]                 bank_idx;
+    logic [     BankW-1:0]                 out_bank_q;
+    logic [MacroWidth-1:0]                 macro_rdata;
+    logic [MacroWidth-1:0]                 hold_q;
 
     if (NumBanks == 1) begin : gen_one_bank
-      assign bank_en = en_i;
-      assign rdata_o = bank_rdata[0];
-    end else begin : gen_banks
-      localparam int unsigned BankW = $clog2(NumBanks);
+      assign bank_idx = '0;
+    end else begin : gen_bank_idx
+      assign bank_idx = BankW'(addr_i[AddrW-1:MacroAddrW]);
+    end
 
-      logic [BankW-1:0] bank_idx;
-      logic [BankW-1:0] rd_bank_q;
-
-      assign bank_idx = addr_i[AddrW-1:MacroAddrW];
-
-      always_comb begin
-        bank_en = '0;
-        bank_en[bank_idx] = en_i;
+    // Only the addressed bank is clocked: a two-level decode of the caller's address flops.
+    always_comb begin
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        bank_ce[bank] = en_i && (32'(bank_idx) == bank);
       end
-
-      // The bank index of the last read selects the read data until the next read, so the
-      // output holds across writes like a single macro's.
-      always_ff @(posedge clk_i) begin
-        if (en_i && !we_i) begin
-          rd_bank_q <= bank_idx;
-        end
-      end
-
-      // A bank count that is not a power of two leaves unused index values; they read bank 0.
-      assign rdata_o = (32'(rd_bank_q) < NumBanks) ? bank_rdata[rd_bank_q] : bank_rdata[0];
     end
 
     for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_bank
@@ -70,21 +77,47 @@ module sp_trace_ram #(
           .we_in  (we_i),
           .wd_in  (wdata_i),
           .clk    (clk_i),
-          .ce_in  (bank_en[bank])
+          .ce_in  (bank_ce[bank])
       );
     end
 
+    // The bank of a read selects the macro data in the cycle after it.
+    always_ff @(posedge clk_i) begin
+      if (rd_access) begin
+        out_bank_q <= bank_idx;
+      end
+    end
+
+    assign macro_rdata = bank_rdata[out_bank_q];
+
+    // The macro's read data is only specified in the cycle after a read (its Liberty has an
+    // unconditional clock-to-output arc), so the wrapper keeps the last read word itself.
+    always_ff @(posedge clk_i) begin
+      if (rd_valid_q) begin
+        hold_q <= macro_rdata;
+      end
+    end
+
+    assign rdata_o = rd_valid_q ? macro_rdata : hold_q;
+
 `ifndef SYNTHESIS
-    // Only the addressed bank is clocked, so at most one is enabled in any cycle.
+    // verilator lint_off SYNCASYNCNET
+    // disable iff samples rst_ni at the clock; that is no synchronous reset logic.
+    // At most one bank is enabled in any cycle, one exactly when the port performs an access,
+    // and it is the addressed one.
     a_one_bank_enabled :
-    assert property (@(posedge clk_i) $onehot0(bank_en));
-    a_bank_needs_enable :
-    assert property (@(posedge clk_i) (bank_en != '0) == en_i);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(bank_ce));
+    a_bank_needs_access :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (bank_ce != '0) == en_i);
+    a_bank_matches_addr :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) en_i |-> bank_ce[bank_idx]);
+    // verilator lint_on SYNCASYNCNET
 `endif
   end else begin : gen_array
     logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rdata_q;
 
+    // The read register holds until the next read.
     always_ff @(posedge clk_i) begin
       if (en_i) begin
         if (we_i) begin
@@ -97,5 +130,18 @@ module sp_trace_ram #(
 
     assign rdata_o = rdata_q;
   end
+
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET
+  // disable iff samples rst_ni at the clock; that is no synchronous reset logic.
+  a_controls_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({en_i, we_i}));
+  a_addr_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) en_i |-> !$isunknown(addr_i));
+  // The output changes only in the cycle after a read, and holds until the next one.
+  a_rdata_holds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !rd_valid_q |-> $stable(rdata_o));
+  // verilator lint_on SYNCASYNCNET
+`endif
 
 endmodule

@@ -85,6 +85,25 @@ module survey_probe
   if (SlvReqAddrW != ADDR_W || SlvReqDataW != DATA_W || SlvReqIdW != ID_W) begin : gen_bad_slv_req_t
     $fatal(1, "survey_probe: slv_req_t field widths do not match the parameters");
   end
+  // Handshake fields are single bits.
+  localparam int unsigned CtrlBits = $bits(
+      mon_req_i.req
+  ) + $bits(
+      mon_req_i.we
+  ) + $bits(
+      mon_rsp_i.rvalid
+  ) + $bits(
+      slv_req_i.req
+  ) + $bits(
+      slv_req_i.we
+  ) + $bits(
+      slv_rsp_o.rvalid
+  ) + $bits(
+      slv_rsp_o.err
+  );
+  if (CtrlBits != 7) begin : gen_bad_ctrl_bits
+    $fatal(1, "survey_probe: req, we, rvalid and err of the port structs must be one bit each");
+  end
   if (SlvRspDataW != DATA_W || SlvRspIdW != ID_W) begin : gen_bad_slv_rsp_t
     $fatal(1, "survey_probe: slv_rsp_t field widths do not match the parameters");
   end
@@ -119,6 +138,11 @@ module survey_probe
   logic                               rd_req;
   logic           [     SP_POS_W-1:0] rd_index;
   rec_t                               rd_data;
+  logic                               evt_fault;
+
+  // The FAULT interrupt cause: a cycle with any enabled fault (the vector is already gated by
+  // the enables).
+  assign evt_fault = |fault_vec;
 
   // -----------------------------------------------------------------------------------------
   // Units
@@ -255,12 +279,36 @@ module survey_probe
       .rd_req_o      (rd_req),
       .rd_index_o    (rd_index),
       .rd_data_i     (rd_data),
-      .evt_fault_i   (|fault_vec),
+      .evt_fault_i   (evt_fault),
       .evt_fire_i    (seq_fire),
       .evt_done_i    (buf_done),
       .evt_landed_i  (commit_landed),
       .evt_rejected_i(commit_rejected),
       .irq_o         (irq_o)
   );
+
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET
+  // disable iff samples rst_ni at the clock; that is no synchronous reset logic.
+  // ARM restarts the buffer and the sequencer's trigger count together (no fire in its cycle).
+  a_arm_restarts_units :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_arm |=>
+      (buf_status.state == CAP_PRE) && (buf_status.valid_count == '0) && !buf_status.triggered
+      && (seq_status.trig_count == '0));
+  // The sequencer fires only while the buffer evaluates, and its first fire in PRE places the
+  // trigger in the ring.
+  a_fire_while_eval :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seq_fire |-> buf_eval);
+  a_first_fire_placed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (seq_fire && (buf_status.state == CAP_PRE)) |=> buf_status.triggered);
+  a_trig_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) trig_o |-> (seq_status.trig_count != '0));
+  // A trace read reaches the buffer only while capture is stopped and inside the valid window.
+  a_read_when_stopped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_req |-> !buf_eval && (rd_index < buf_status.valid_count));
+  // verilator lint_on SYNCASYNCNET
+`endif
 
 endmodule

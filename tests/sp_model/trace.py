@@ -12,7 +12,9 @@ def qualifies(mode, rec, fault):
         return bool(rec.req or rec.rvalid or fault)
     if mode == CAPMODE_WINDOW:
         return bool(rec.win or fault)
-    return False  # reserved: rejected at commit, never active
+    # Reserved: rejected at commit, so it is never the active mode; the specification gives
+    # it no capture behaviour to predict.
+    raise ValueError(f"capture mode {mode} is reserved and cannot be active")
 
 
 class TraceModel:
@@ -96,7 +98,11 @@ class TraceModel:
                 if self.state == CAP_PRE:
                     if fire:
                         self.first_fire = True
-                        p_count = min(max(cfg.pre_count, 1), self.depth)
+                        # A pre-trigger count above the depth is rejected at commit.
+                        if cfg.pre_count > self.depth:
+                            raise ValueError(f"pre_count {cfg.pre_count} above TRACE_DEPTH "
+                                             f"{self.depth} cannot be active")
+                        p_count = max(cfg.pre_count, 1)
                         self.pre_p = cfg.pre_count
                         self.pre_written = self.written
                         self.triggered = 1

@@ -1,5 +1,6 @@
 """cocotb tests of sp_tap: window edges, per-id response window bits, random traffic, reset."""
 
+import os
 import random
 
 import cocotb
@@ -18,6 +19,18 @@ MON_RSP_LAYOUT = [("rvalid", 1), ("rdata", DATA_W), ("rsp_id", ID_W)]
 # Fields of tap_t that the tap resets (control) and that a reset record must show.
 RESET_ZERO_FIELDS = ("req", "gnt", "rvalid", "ext_trig", "win_rsp", "win")
 TAP_FIELDS = [name for name, _ in TAP_LAYOUT]
+
+
+# SP_TB_CASES (comma-separated) limits a run to some cases; the others report as skipped.
+SELECTED = {name for name in os.environ.get("SP_TB_CASES", "").split(",") if name}
+
+
+def bench_test(timeout):
+    """cocotb.test with a simulated-time limit in ns, skipped when not selected."""
+    def wrap(func):
+        return cocotb.test(timeout_time=timeout, timeout_unit="ns",
+                           skip=bool(SELECTED) and func.__name__ not in SELECTED)(func)
+    return wrap
 
 
 class WatchdogError(Exception):
@@ -129,13 +142,38 @@ def window_cfg(lo, hi):
     return cfg
 
 
+def check_response(bench, rec, rid, win_bit):
+    """A directed expectation for the E view of a response cycle (no request in it)."""
+    assert rec.rvalid == 1 and rec.rsp_id == rid, f"cycle {bench.cycle}: not response {rid}"
+    assert rec.win_rsp == win_bit and rec.win == win_bit, (
+        f"cycle {bench.cycle}: response id {rid}: expected win_rsp {win_bit}, got "
+        f"{rec.win_rsp} (win {rec.win})")
+
+
 def edge_addrs(lo, hi):
     cands = {0, ADDR_MAX, lo, hi, lo - 1, lo + 1, hi - 1, hi + 1, (lo + hi) // 2}
     return sorted(a for a in cands if 0 <= a <= ADDR_MAX)
 
 
 # ------------------------------------------------------------------------------------------------
-@cocotb.test(timeout_time=20000, timeout_unit="ns")
+# First in the list, so that in a run of the whole list it meets the simulator's random state.
+@bench_test(10000)
+async def random_initial_state(dut):
+    """From random flop contents: after reset every per-id bit reads 0 and control is 0."""
+    bench = TapBench(dut, "random_initial_state", budget=2000)
+    await bench.start()
+    cfg = window_cfg(0, ADDR_MAX)
+    for rid in range(8):
+        await bench.cycle_step(PortCycle(rvalid=1, rsp_id=rid), cfg)
+        rec = await bench.cycle_step(PortCycle())
+        assert rec.win_rsp == 0 and rec.win == 0, \
+            f"cycle {bench.cycle}: per-id bit {rid} not reset"
+    stats = await run_random(bench, random.Random(31), 500, "wild")
+    dut._log.info("random_initial_state: %d cycles checked, %s", bench.checks, stats)
+
+
+# ------------------------------------------------------------------------------------------------
+@bench_test(20000)
 async def window_edges(dut):
     """win_req at and around win_lo/win_hi, lo = hi, empty window, full range; req on and off."""
     bench = TapBench(dut, "window_edges", budget=5000)
@@ -171,7 +209,7 @@ async def window_edges(dut):
     dut._log.info("window_edges: %d cycles checked", bench.checks)
 
 
-@cocotb.test(timeout_time=20000, timeout_unit="ns")
+@bench_test(20000)
 async def response_window_bits(dut):
     """Responses inherit their read's window bit: out of order, same-cycle, window changes."""
     bench = TapBench(dut, "response_window_bits", budget=5000)
@@ -195,18 +233,23 @@ async def response_window_bits(dut):
         inside[rid] = 1 if rid % 2 == 0 else 0
         await grant_read(rid, addr)
     await bench.cycle_step(PortCycle())
-    # Out-of-order responses: reverse order, then a shuffled order.
-    for order in (list(reversed(range(8))), [3, 0, 6, 5, 1, 7, 2, 4]):
+    # Out-of-order responses: reverse order, a shuffled order, back to back and spaced; the
+    # expectation is the read's own grant-time bit, typed here, not taken from the model.
+    for order, spaced in ((list(reversed(range(8))), True), ([3, 0, 6, 5, 1, 7, 2, 4], True),
+                          ([5, 2, 7, 0, 4, 1, 6, 3], False), (list(range(8)), False)):
+        pending = None                   # id whose response cycle the next record shows
         for rid in order:
-            await bench.cycle_step(PortCycle(rvalid=1, rsp_id=rid, rdata=rid))
+            rec = await bench.cycle_step(PortCycle(rvalid=1, rsp_id=rid, rdata=rid))
+            if pending is not None:
+                check_response(bench, rec, pending, inside[pending])
+            pending = rid
+            if spaced:
+                rec = await bench.cycle_step(PortCycle())
+                check_response(bench, rec, rid, inside[rid])
+                pending = None
+        if pending is not None:
             rec = await bench.cycle_step(PortCycle())
-            # rec is the E view of the response cycle.
-            assert rec is not None
-        # (the model already compared every field)
-    # Directed expectations independent of the model for the response cycles.
-    for rid in range(8):
-        await bench.cycle_step(PortCycle(rvalid=1, rsp_id=rid))
-        rec = await bench.cycle_step(PortCycle())
+            check_response(bench, rec, pending, inside[pending])
     # Window change between grant and response: the response keeps the grant-time bit.
     await grant_read(2, 0x180)           # in window at grant
     await grant_read(3, 0x480)           # out of window at grant
@@ -248,6 +291,62 @@ async def response_window_bits(dut):
     rec_nv = await bench.cycle_step(PortCycle())
     assert rec_nv.win_rsp == 1 and rec_nv.win == 0
     dut._log.info("response_window_bits: %d cycles checked", bench.checks)
+
+
+@bench_test(20000)
+async def grant_timing(dut):
+    """The per-id bit takes the window of the grant's own E cycle (a window change landing in
+    that cycle counts), a grant and another id's response in one cycle, every id reused."""
+    bench = TapBench(dut, "grant_timing", budget=5000)
+    await bench.start()
+    cfg_a = window_cfg(0x0200, 0x02FF)
+    cfg_b = window_cfg(0x0300, 0x03FF)
+    await bench.cycle_step(PortCycle(), cfg_a)
+    # Grant of id 1 at 0x300 on the pins under cfg_a; its E cycle already runs under cfg_b,
+    # so the bit is 1. Grant of id 2 at 0x200 likewise gets 0.
+    await bench.cycle_step(PortCycle(req=1, gnt=1, addr=0x0300, id=1))
+    rec = await bench.cycle_step(PortCycle(req=1, gnt=1, addr=0x0200, id=2), cfg_b)
+    assert rec.win_req == 1 and rec.win == 1, f"cycle {bench.cycle}: E-cycle window not used"
+    rec = await bench.cycle_step(PortCycle(), cfg_b)
+    assert rec.win_req == 0 and rec.win == 0
+    # The responses come back under cfg_a again: they keep the grant-time bits.
+    await bench.cycle_step(PortCycle(rvalid=1, rsp_id=2), cfg_a)
+    rec = await bench.cycle_step(PortCycle(rvalid=1, rsp_id=1))
+    check_response(bench, rec, 2, 0)
+    rec = await bench.cycle_step(PortCycle())
+    check_response(bench, rec, 1, 1)
+    # A read grant of id 4 (in window) and a response of id 5 (out) in one cycle.
+    await bench.cycle_step(PortCycle(req=1, gnt=1, addr=0x0210, id=5))
+    rec = await bench.cycle_step(PortCycle(req=1, gnt=1, addr=0x0100, id=5))
+    await bench.cycle_step(PortCycle(req=1, gnt=1, addr=0x0220, id=4, rvalid=1, rsp_id=5))
+    rec = await bench.cycle_step(PortCycle(rvalid=1, rsp_id=4))
+    assert rec.win_req == 1 and rec.win_rsp == 0 and rec.win == 1
+    rec = await bench.cycle_step(PortCycle())
+    check_response(bench, rec, 4, 1)
+    # Every id granted twice, the second grant flipping its bit; responses in a new order.
+    expect = {}
+    for rnd in range(2):
+        for rid in range(8):
+            inside = (rid + rnd) % 2
+            await bench.cycle_step(PortCycle(req=1, gnt=1, addr=0x0250 if inside else 0x0350,
+                                             id=rid))
+            expect[rid] = inside
+        await bench.cycle_step(PortCycle())
+        for rid in (6, 1, 3, 0, 7, 2, 5, 4):
+            await bench.cycle_step(PortCycle(rvalid=1, rsp_id=rid))
+            rec = await bench.cycle_step(PortCycle())
+            check_response(bench, rec, rid, expect[rid])
+    # An ungranted read, a granted write and a read that waits for its grant.
+    await bench.cycle_step(PortCycle(req=1, gnt=0, addr=0x0350, id=0))      # bit 0 is 1
+    await bench.cycle_step(PortCycle(req=1, gnt=1, we=1, addr=0x0350, id=0))
+    await bench.cycle_step(PortCycle(rvalid=1, rsp_id=0))
+    rec = await bench.cycle_step(PortCycle(req=1, gnt=0, addr=0x0351, id=0))
+    check_response(bench, rec, 0, 1)
+    await bench.cycle_step(PortCycle(req=1, gnt=1, addr=0x0351, id=0))      # now 0
+    await bench.cycle_step(PortCycle(rvalid=1, rsp_id=0))
+    rec = await bench.cycle_step(PortCycle())
+    check_response(bench, rec, 0, 0)
+    dut._log.info("grant_timing: %d cycles checked", bench.checks)
 
 
 def random_port(rng, cfg, outstanding, mode):
@@ -323,7 +422,7 @@ async def run_random(bench, rng, cycles, mode, window_every=40, reset_every=None
     return stats
 
 
-@cocotb.test(timeout_time=60000, timeout_unit="ns")
+@bench_test(60000)
 async def random_traffic(dut):
     """Random traffic on fixed seeds, protocol-like and wild, against the model every cycle."""
     bench = TapBench(dut, "random_traffic", budget=25000)
@@ -337,7 +436,7 @@ async def random_traffic(dut):
     assert total["rsp_in"] > 100 and total["rsp_out"] > 100 and total["same_cycle"] > 5
 
 
-@cocotb.test(timeout_time=40000, timeout_unit="ns")
+@bench_test(40000)
 async def reset_in_operation(dut):
     """rst_ni asserted asynchronously during traffic: control flops and per-id bits clear."""
     bench = TapBench(dut, "reset_in_operation", budget=15000)
@@ -360,22 +459,7 @@ async def reset_in_operation(dut):
     dut._log.info("reset_in_operation: %d cycles checked, %s", bench.checks, stats)
 
 
-@cocotb.test(timeout_time=10000, timeout_unit="ns")
-async def random_initial_state(dut):
-    """From random flop contents: after reset every per-id bit reads 0 and control is 0."""
-    bench = TapBench(dut, "random_initial_state", budget=2000)
-    await bench.start()
-    cfg = window_cfg(0, ADDR_MAX)
-    for rid in range(8):
-        await bench.cycle_step(PortCycle(rvalid=1, rsp_id=rid), cfg)
-        rec = await bench.cycle_step(PortCycle())
-        assert rec.win_rsp == 0 and rec.win == 0, \
-            f"cycle {bench.cycle}: per-id bit {rid} not reset"
-    stats = await run_random(bench, random.Random(31), 500, "wild")
-    dut._log.info("random_initial_state: %d cycles checked, %s", bench.checks, stats)
-
-
-@cocotb.test(timeout_time=200, timeout_unit="ns")
+@bench_test(200)
 async def watchdog_fires(dut):
     """The cycle watchdog itself: a run past its budget must fail."""
     bench = TapBench(dut, "watchdog_fires", budget=12)

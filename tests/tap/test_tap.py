@@ -1,34 +1,60 @@
-"""pytest entry of the sp_tap bench."""
+"""pytest entry of the sp_tap bench. The case list runs in one simulation; every case is
+reported on its own from the results file."""
 
-from sp_runner import RTL, run_bench
+import xml.etree.ElementTree as ElementTree
+
+import pytest
+
+from sp_runner import BUILD, RTL, run_bench
 
 SOURCES = [RTL / "survey_probe_pkg.sv", RTL / "sp_tap.sv"]
+BUILD_NAME = "tap"
+SEED = 101
+# In the cocotb module's order; random_initial_state first meets the simulator's random state.
+CASES = ["random_initial_state", "window_edges", "response_window_bits", "grant_timing",
+         "random_traffic", "reset_in_operation", "watchdog_fires"]
+# case: reason. A case the design fails against the specification stays listed here.
+XFAIL = {}
+
+_results = {}
 
 
-def _run(testcase, seed):
-    run_bench("tap", "sp_tap", "cocotb_tap", seed=seed, sources=SOURCES, testcase=testcase,
-              build_name="tap")
+def _run(session, monkeypatch):
+    wanted = [item.callspec.params["case"] for item in session.items
+              if getattr(item, "callspec", None) is not None
+              and item.callspec.params.get("case") in CASES
+              and item.module.__name__ == __name__]
+    monkeypatch.setenv("SP_TB_CASES", ",".join(wanted or CASES))
+    results_xml = BUILD / BUILD_NAME / f"cocotb_tap.seed{SEED}.result.xml"
+    if results_xml.exists():
+        results_xml.unlink()
+    ended = "the simulation ended early"
+    try:
+        run_bench("tap", "sp_tap", "cocotb_tap", seed=SEED, sources=SOURCES,
+                  build_name=BUILD_NAME)
+    except (SystemExit, RuntimeError) as exc:
+        # Failing cases are reported one by one below; a failed build leaves no results.
+        ended = f"the build or simulation stopped: {exc}"
+    outcome = {"": f"did not run ({ended}; an assertion failure stops the simulation)"}
+    if results_xml.exists():
+        for case in ElementTree.parse(results_xml).getroot().iter("testcase"):
+            bad = case.find("failure")
+            if bad is None:
+                bad = case.find("error")
+            if bad is not None:
+                outcome[case.get("name")] = "failed: " + (bad.get("message") or "")
+            elif case.find("skipped") is not None:
+                outcome[case.get("name")] = "skipped"
+            else:
+                outcome[case.get("name")] = "passed"
+    return outcome
 
 
-def test_window_edges():
-    _run("window_edges", 101)
-
-
-def test_response_window_bits():
-    _run("response_window_bits", 102)
-
-
-def test_random_traffic():
-    _run("random_traffic", 103)
-
-
-def test_reset_in_operation():
-    _run("reset_in_operation", 104)
-
-
-def test_random_initial_state():
-    _run("random_initial_state", 105)
-
-
-def test_watchdog_fires():
-    _run("watchdog_fires", 106)
+@pytest.mark.parametrize("case", [
+    pytest.param(case, marks=[pytest.mark.xfail(strict=True, reason=XFAIL[case])]
+                 if case in XFAIL else []) for case in CASES])
+def test_tap(request, monkeypatch, case):
+    if "tap" not in _results:
+        _results["tap"] = _run(request.session, monkeypatch)
+    result = _results["tap"].get(case, _results["tap"][""])
+    assert result == "passed", f"tap {case}: {result}"

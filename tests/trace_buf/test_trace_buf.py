@@ -1,61 +1,107 @@
-"""pytest entry of the sp_trace_buf bench: small depths (behavioural array) and 1024 (macros)."""
+"""pytest entry of the sp_trace_buf bench: a small depth (behavioural array, AUTO_ARM = 0) and
+the defaults (1024, four fakeram_256x128 banks, AUTO_ARM = 1). Each build runs its case list in
+one simulation; every case is reported on its own from the results file."""
+
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
 
 import pytest
 
 from sp_runner import BUILD, MODELS, RTL, run_bench
 
-from pathlib import Path
-
 SOURCES = [RTL / "survey_probe_pkg.sv", RTL / "sp_trace_ram.sv", RTL / "sp_trace_buf.sv",
            Path(__file__).resolve().parent / "tb_trace_buf.sv"]
 MACRO_SOURCES = SOURCES + [MODELS / "fakeram_256x128.sv"]
 
-# build name: (TRACE_DEPTH, AUTO_ARM, sources)
+# In the cocotb module's order; random_initial_state first meets the simulator's random state.
+ALL_CASES = ["random_initial_state", "pre_count_0", "pre_count_1", "pre_count_half",
+             "pre_count_depth", "pre_count_other", "pre_depth_across_wrap", "full_ring_trigger",
+             "early_trigger", "first_cycle_trigger", "auto_stop", "capture_mode_all",
+             "capture_mode_active", "capture_mode_window", "disarm_in_pre", "disarm_in_post",
+             "fires_in_post", "arm_after_read", "timestamp", "no_loss", "auto_arm_reset",
+             "reset_in_operation", "random_long_a", "random_long_b", "watchdog_fires",
+             "coverage_closure"]
+# At the default depth, the cases that drive the macro path differently from the small build:
+# the capture modes other than ALL and the second random seed only cost time there.
+MACRO_CASES = [case for case in ALL_CASES
+               if case not in ("capture_mode_active", "capture_mode_window", "random_long_b")]
+# build name: TRACE_DEPTH, AUTO_ARM, sources, simulator seed, cases
 BUILDS = {
-    "trace_buf_d16": (16, 1, SOURCES),
-    "trace_buf_d32_noauto": (32, 0, SOURCES),
-    "trace_buf_d1024": (1024, 1, MACRO_SOURCES),
+    "trace_buf_d16_noauto": (16, 0, SOURCES, 1000, ALL_CASES),
+    "trace_buf_d1024": (1024, 1, MACRO_SOURCES, 3000, MACRO_CASES),
 }
+# (build, case): reason. A case the design fails against the specification stays listed here.
+XFAIL = {}
 
-SMALL_CASES = ["pre_count_classes", "pre_depth_across_wrap", "early_trigger", "auto_arm_reset",
-               "capture_modes", "disarm_cases", "fires_in_post", "arm_after_read", "no_loss",
-               "reset_in_operation", "random_long_a", "random_long_b", "watchdog_fires"]
-NOAUTO_CASES = ["auto_arm_reset", "reset_in_operation", "arm_after_read", "random_long_a"]
-MACRO_CASES = ["pre_count_classes", "pre_depth_across_wrap", "early_trigger", "arm_after_read",
-               "no_loss", "auto_arm_reset", "random_long_a"]
+_results = {}
 
 
-def _seed(base, case, cases):
-    return base + cases.index(case)
+def _selected(session, build):
+    names = []
+    for item in session.items:
+        callspec = getattr(item, "callspec", None)
+        if callspec is not None and callspec.params.get("build") == build:
+            names.append(callspec.params["case"])
+    return names
 
 
-def _run(monkeypatch, build, testcase, seed):
-    depth, auto_arm, sources = BUILDS[build]
+def _run_build(session, build, monkeypatch):
+    depth, auto_arm, sources, seed, cases = BUILDS[build]
+    wanted = _selected(session, build)
+    # Coverage goals need the whole list in the same run.
+    if "coverage_closure" in wanted or not wanted:
+        wanted = list(cases)
     monkeypatch.setenv("SP_TB_DEPTH", str(depth))
     monkeypatch.setenv("SP_TB_AUTO_ARM", str(auto_arm))
-    if testcase is None:
-        monkeypatch.setenv("SP_TB_COVERAGE_FILE", str(BUILD / build / "coverage.yml"))
-    run_bench("trace_buf", "tb_trace_buf", "cocotb_trace_buf",
-              parameters={"TRACE_DEPTH": depth, "AUTO_ARM": auto_arm}, seed=seed,
-              sources=sources, testcase=testcase, build_name=build)
+    monkeypatch.setenv("SP_TB_CASES", ",".join(wanted))
+    monkeypatch.setenv("SP_TB_COVERAGE_FILE", str(BUILD / build / "coverage.yml"))
+    results_xml = BUILD / build / f"cocotb_trace_buf.seed{seed}.result.xml"
+    if results_xml.exists():
+        results_xml.unlink()
+    ended = "the simulation ended early"
+    try:
+        run_bench("trace_buf", "tb_trace_buf", "cocotb_trace_buf",
+                  parameters={"TRACE_DEPTH": depth, "AUTO_ARM": auto_arm}, seed=seed,
+                  sources=sources, build_name=build)
+    except (SystemExit, RuntimeError) as exc:
+        # Failing cases are reported one by one below; a failed build leaves no results.
+        ended = f"the build or simulation stopped: {exc}"
+    outcome = {"": f"did not run ({ended}; an assertion failure stops the simulation)"}
+    if results_xml.exists():
+        for case in ElementTree.parse(results_xml).getroot().iter("testcase"):
+            bad = case.find("failure")
+            if bad is None:
+                bad = case.find("error")
+            if bad is not None:
+                outcome[case.get("name")] = "failed: " + (bad.get("message") or "")
+            elif case.find("skipped") is not None:
+                outcome[case.get("name")] = "skipped"
+            else:
+                outcome[case.get("name")] = "passed"
+    return outcome
 
 
-@pytest.mark.parametrize("case", SMALL_CASES)
-def test_d16(monkeypatch, case):
-    _run(monkeypatch, "trace_buf_d16", case, _seed(1000, case, SMALL_CASES))
+def _check(request, monkeypatch, build, case):
+    if build not in _results:
+        _results[build] = _run_build(request.session, build, monkeypatch)
+    result = _results[build].get(case, _results[build][""])
+    assert result == "passed", f"{build} {case}: {result}"
 
 
-@pytest.mark.parametrize("case", NOAUTO_CASES)
-def test_d32_noauto(monkeypatch, case):
-    _run(monkeypatch, "trace_buf_d32_noauto", case, _seed(2000, case, NOAUTO_CASES))
+def _params(build):
+    params = []
+    for case in BUILDS[build][4]:
+        reason = XFAIL.get((build, case))
+        marks = [pytest.mark.xfail(strict=True, reason=reason)] if reason else []
+        params.append(pytest.param(build, case, marks=marks, id=case))
+    return params
 
 
-@pytest.mark.parametrize("case", MACRO_CASES)
-def test_d1024_macros(monkeypatch, case):
-    _run(monkeypatch, "trace_buf_d1024", case, _seed(3000, case, MACRO_CASES))
+@pytest.mark.parametrize("build,case", _params("trace_buf_d16_noauto"))
+def test_d16_noauto(request, monkeypatch, build, case):
+    _check(request, monkeypatch, build, case)
 
 
-@pytest.mark.parametrize("build", ["trace_buf_d16", "trace_buf_d32_noauto"])
-def test_coverage_closure(monkeypatch, build):
-    """The whole list in one run, then every capture cover point must have been hit."""
-    _run(monkeypatch, build, None, 4000)
+@pytest.mark.parametrize("build,case", _params("trace_buf_d1024"))
+def test_d1024_macros(request, monkeypatch, build, case):
+    _check(request, monkeypatch, build, case)

@@ -30,7 +30,7 @@ port             dir  type                 meaning
 ================ ==== ==================== ============================================
 ``tap_i``        in   tap_t                tap record
 ``cfg_i``        in   cfg_t                active configuration
-``cfg_next_i``   in   cfg_t                configuration of the next cycle (flags)
+``cfg_next_i``   in   cfg_t                configuration of the next cycle (assertions only)
 ``ts_i``         in   logic [SP_TS_W-1:0]  timestamp of this E cycle
 ``clear_i``      in   logic                CLEAR command
 ``sticky_clr_i`` in   logic [5:0]          W1C of ``REG_FAULT_STICKY``
@@ -56,7 +56,7 @@ Parameters ``TRIG_STAGES``, ``CNT_W``.
 
 ================ ==== ==================== ============================================
 ``cfg_i``        in   cfg_t                active configuration
-``cfg_next_i``   in   cfg_t                configuration of the next cycle (flags)
+``cfg_next_i``   in   cfg_t                configuration of the next cycle (assertions only)
 ``tap_i``        in   tap_t                tap record
 ``fault_i``      in   logic [5:0]          fault vector
 ``eval_i``       in   logic                armed and no ARM/DISARM this cycle
@@ -98,22 +98,22 @@ logs it.
 
 Parameters ``TRACE_DEPTH``, ``AUTO_ARM``.
 
-================ ==== ==================== ============================================
-``tap_i``        in   tap_t                tap record
-``fault_i``      in   logic [5:0]          fault vector
-``fire_i``       in   logic                the sequencer fires
+================ ==== ====================== ============================================
+``tap_i``        in   tap_t                  tap record
+``fault_i``      in   logic [5:0]            fault vector
+``fire_i``       in   logic                  the sequencer fires
 ``stage_i``      in   logic [SP_STAGE_W-1:0] current sequencer stage
-``cfg_i``        in   cfg_t                active configuration
-``arm_i``        in   logic                ARM command (wins over a DISARM)
-``disarm_i``     in   logic                DISARM command
-``eval_o``       out  logic                E PRE or POST and no ARM/DISARM
-``status_o``     out  buf_status_t         F state, counts, positions, timestamp
-``done_o``       out  logic                E DONE is entered at the end of this cycle
-``rd_req_i``     in   logic                trace read (slave S1); IDLE or DONE only
-``rd_index_i``   in   logic [SP_POS_W-1:0] record index r (0 = oldest)
-``rd_data_o``    out  rec_t                record, two cycles after ``rd_req_i``; holds
-                                           until the next read
-================ ==== ==================== ============================================
+``cfg_i``        in   cfg_t                  active configuration
+``arm_i``        in   logic                  ARM command (wins over a DISARM)
+``disarm_i``     in   logic                  DISARM command
+``eval_o``       out  logic                  E PRE or POST and no ARM/DISARM
+``status_o``     out  buf_status_t           F state, counts, positions, timestamp
+``done_o``       out  logic                  E DONE is entered at the end of this cycle
+``rd_req_i``     in   logic                  trace read (slave S1); IDLE or DONE only
+``rd_index_i``   in   logic [SP_POS_W-1:0]   record index r (0 = oldest)
+``rd_data_o``    out  rec_t                  record, two cycles after ``rd_req_i``; holds
+                                             until the next read
+================ ==== ====================== ============================================
 
 The buffer reads ``pre_count`` (at a first fire) and ``capture_mode`` (every E cycle) of
 ``cfg_i``. A read request in PRE or POST is dropped, and an assertion reports it: the slave
@@ -144,35 +144,35 @@ them. See :doc:`trace`.
 Parameters ``slv_req_t``, ``slv_rsp_t``, and all size parameters (for the parameter
 registers and the trace window).
 
-================ ==== ================ ==================================================
-``slv_req_i``    in   slv_req_t        slave request pins
-``slv_gnt_o``    out  logic            F grant
-``slv_rsp_o``    out  slv_rsp_t        F response
-``cmd_arm_o``    out  logic            S1 commands, one-cycle pulses
-``cmd_disarm_o`` out  logic
-``cmd_commit_o`` out  logic
-``cmd_cancel_o`` out  logic
-``cmd_sw_trig_o``out  logic
-``cmd_clear_o``  out  logic
-``sticky_clr_o`` out  logic [5:0]      S1 W1C of the fault sticky bits
-``stg_we_o``     out  logic            S1 staged write, not while pending
-``stg_cfg_o``    out  cfg_t            S1 staged copy with the written field merged
-``staged_i``     in   cfg_t            staged copy (readback, merge base)
-``active_i``     in   cfg_t            active copy (readback)
-``commit_i``     in   commit_status_t  commit status
-``bank_i``       in   bank_status_t    fault status
-``seq_i``        in   seq_status_t     sequencer status
-``buf_i``        in   buf_status_t     capture status
-``rd_req_o``     out  logic            S1 trace read
-``rd_index_o``   out  logic [15:0]     record index
-``rd_data_i``    in   rec_t            record read
-``evt_fault_i``  in   logic            E any enabled fault this cycle (OR of the vector)
-``evt_fire_i``   in   logic            E fire
-``evt_done_i``   in   logic            E DONE entered
-``evt_landed_i`` in   logic            E commit landed
-``evt_rejected_i`` in logic            E commit rejected
-``irq_o``        out  logic            F ``irq_o`` of the top level
-================ ==== ================ ==================================================
+================== ==== ================ ==================================================
+``slv_req_i``      in   slv_req_t        slave request pins
+``slv_gnt_o``      out  logic            F grant
+``slv_rsp_o``      out  slv_rsp_t        F response
+``cmd_arm_o``      out  logic            S1 commands, one-cycle pulses
+``cmd_disarm_o``   out  logic
+``cmd_commit_o``   out  logic
+``cmd_cancel_o``   out  logic
+``cmd_sw_trig_o``  out  logic
+``cmd_clear_o``    out  logic
+``sticky_clr_o``   out  logic [5:0]      S1 W1C of the fault sticky bits
+``stg_we_o``       out  logic            S1 staged write, not while pending
+``stg_cfg_o``      out  cfg_t            S1 staged copy with the written field merged
+``staged_i``       in   cfg_t            staged copy (readback, merge base)
+``active_i``       in   cfg_t            active copy (readback)
+``commit_i``       in   commit_status_t  commit status
+``bank_i``         in   bank_status_t    fault status
+``seq_i``          in   seq_status_t     sequencer status
+``buf_i``          in   buf_status_t     capture status
+``rd_req_o``       out  logic            S1 trace read
+``rd_index_o``     out  logic [15:0]     record index
+``rd_data_i``      in   rec_t            record read
+``evt_fault_i``    in   logic            E any enabled fault this cycle (OR of the vector)
+``evt_fire_i``     in   logic            E fire
+``evt_done_i``     in   logic            E DONE entered
+``evt_landed_i``   in   logic            E commit landed
+``evt_rejected_i`` in   logic            E commit rejected
+``irq_o``          out  logic            F ``irq_o`` of the top level
+================== ==== ================ ==================================================
 
 ``survey_probe`` wires the units and owns no logic beyond them, except the OR of the fault
 vector that forms ``evt_fault_i``; it checks the parameter set at elaboration (see

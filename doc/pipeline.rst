@@ -41,8 +41,13 @@ Rules for the E stage, the critical stage at 2000 ps:
   select.
 * Every stage comparator is evaluated in parallel; the current stage selects one match,
   one-hot.
-* Counter terminal conditions (repeat reached, timeout expired, grant limit reached) are
-  flags computed one cycle early and kept in flops; the stage advance is a match ANDed with a
-  flag. Flags for the first cycle after a commit are computed from the configuration that
-  lands (``cfg_next``, see :doc:`shadow`), so no flag mixes settings.
+* Counter terminal conditions (repeat reached, timeout expired) are flags computed one cycle
+  early and kept in flops; the stage advance is a match ANDed with a flag. The idle state's
+  leave flag (stage 0 with R = 1) is decoded from the active copy, so the first cycle after
+  a commit uses only the new settings and no flag waits for the landing decision.
+* The grant-latency count is incremented a cycle early; E compares that registered count
+  with the active ``gnt_limit``: two flops into one equality, in parallel with the other
+  checkers and never behind a match.
+* No unit's logic reads ``cfg_next`` (the configuration of the next cycle); it feeds only
+  assertions that check the landing rule.
 * The RAM's inputs come from flops; its read data is used one cycle after the read.

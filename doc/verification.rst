@@ -24,8 +24,9 @@ bench              cases
 ================== ====================================================================
 tap                window edges (low, high, low = high, empty window, full range);
                    responses inheriting their read's window bit with out-of-order
-                   responses; random traffic against the model every cycle; reset in
-                   operation; random initial state
+                   responses; a window change in the grant's E cycle; a grant and another
+                   id's response in one cycle; random traffic against the model every
+                   cycle; reset in operation; random initial state
 checker bank       every corner case of :doc:`checkers`, each enable off, the
                    window-scoped history; random legal traffic with injected faults of
                    each kind, fault vector, counters, sticky bits and first-fault record
@@ -39,9 +40,12 @@ shadow + sequencer commit while stage 2 is matched (lands within one cycle of th
                    software trigger; several fires in one arming; random configurations
                    and commits with random traffic, every fire and state against the
                    model, commit latency measured on every commit
-trace buffer       P = 0, 1, TRACE_DEPTH/2, TRACE_DEPTH; early triggers; wrap; the three
-                   capture modes; DISARM in PRE and POST; ARM with reads in flight; fires
-                   in POST; readout of every record against the model
+trace buffer       P = 0, 1, TRACE_DEPTH/2, TRACE_DEPTH; early triggers; wrap; a trigger
+                   into a full ring at depth 1024 on the four macro banks; the automatic
+                   stop; the three capture modes; DISARM in PRE and POST; ARM with reads
+                   in flight (the bank pins watched every cycle); fires in POST; the
+                   timestamp; readout of every record against the model; reset in
+                   operation; random initial state
 top                register map (every register, access kinds, every slave error case);
                    the whole block against the whole-block model with random traffic and
                    injected faults; readout of every capture bit-exact; the three targets

@@ -1,6 +1,7 @@
 """Shared build-and-run helper for the cocotb benches (Verilator, assertions on, random init)."""
 
 import os
+import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 from cocotb_tools.runner import get_runner
@@ -42,6 +43,7 @@ def run_bench(bench: str, toplevel: str, test_module: str, parameters=None,
             "--x-assign", "unique",
             "--x-initial", "unique",
             "-Wno-fatal",
+            "-Werror-USERFATAL", "-Werror-USERERROR",  # a failed parameter check stops the build
             "-Wno-WIDTHTRUNC", "-Wno-WIDTHEXPAND",  # lint runs separately with -Wall
             "-Wno-UNUSEDPARAM", "-Wno-UNUSEDSIGNAL",
             "--timescale", "1ns/1ps",
@@ -59,3 +61,35 @@ def run_bench(bench: str, toplevel: str, test_module: str, parameters=None,
         results_xml=str(build_dir / f"{testcase or test_module}.seed{seed}.result.xml"),
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
     )
+
+
+def run_cases(bench: str, toplevel: str, test_module: str, seed: int, build_name: str,
+              parameters=None, sources=None) -> dict:
+    """Run a bench whose case list runs in one simulation; return each case's outcome.
+
+    The outcome maps a case name to "passed", "skipped" or "failed: <message>"; the key ""
+    holds the outcome of every case that has no entry (the simulation stopped before it).
+    """
+    results_xml = BUILD / build_name / f"{test_module}.seed{seed}.result.xml"
+    if results_xml.exists():
+        results_xml.unlink()
+    ended = "the simulation ended early"
+    try:
+        run_bench(bench, toplevel, test_module, parameters=parameters, seed=seed,
+                  sources=sources, build_name=build_name)
+    except (SystemExit, RuntimeError) as exc:
+        # Failing cases are reported one by one; a failed build leaves no results.
+        ended = f"the build or simulation stopped: {exc}"
+    outcome = {"": f"did not run ({ended}; an assertion failure stops the simulation)"}
+    if results_xml.exists():
+        for case in ElementTree.parse(results_xml).getroot().iter("testcase"):
+            bad = case.find("failure")
+            if bad is None:
+                bad = case.find("error")
+            if bad is not None:
+                outcome[case.get("name")] = "failed: " + (bad.get("message") or "")
+            elif case.find("skipped") is not None:
+                outcome[case.get("name")] = "skipped"
+            else:
+                outcome[case.get("name")] = "passed"
+    return outcome

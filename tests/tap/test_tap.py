@@ -1,11 +1,9 @@
 """pytest entry of the sp_tap bench. The case list runs in one simulation; every case is
 reported on its own from the results file."""
 
-import xml.etree.ElementTree as ElementTree
-
 import pytest
 
-from sp_runner import BUILD, RTL, run_bench
+from sp_runner import RTL, run_cases
 
 SOURCES = [RTL / "survey_probe_pkg.sv", RTL / "sp_tap.sv"]
 BUILD_NAME = "tap"
@@ -25,29 +23,8 @@ def _run(session, monkeypatch):
               and item.callspec.params.get("case") in CASES
               and item.module.__name__ == __name__]
     monkeypatch.setenv("SP_TB_CASES", ",".join(wanted or CASES))
-    results_xml = BUILD / BUILD_NAME / f"cocotb_tap.seed{SEED}.result.xml"
-    if results_xml.exists():
-        results_xml.unlink()
-    ended = "the simulation ended early"
-    try:
-        run_bench("tap", "sp_tap", "cocotb_tap", seed=SEED, sources=SOURCES,
-                  build_name=BUILD_NAME)
-    except (SystemExit, RuntimeError) as exc:
-        # Failing cases are reported one by one below; a failed build leaves no results.
-        ended = f"the build or simulation stopped: {exc}"
-    outcome = {"": f"did not run ({ended}; an assertion failure stops the simulation)"}
-    if results_xml.exists():
-        for case in ElementTree.parse(results_xml).getroot().iter("testcase"):
-            bad = case.find("failure")
-            if bad is None:
-                bad = case.find("error")
-            if bad is not None:
-                outcome[case.get("name")] = "failed: " + (bad.get("message") or "")
-            elif case.find("skipped") is not None:
-                outcome[case.get("name")] = "skipped"
-            else:
-                outcome[case.get("name")] = "passed"
-    return outcome
+    return run_cases("tap", "sp_tap", "cocotb_tap", seed=SEED, sources=SOURCES,
+                     build_name=BUILD_NAME)
 
 
 @pytest.mark.parametrize("case", [

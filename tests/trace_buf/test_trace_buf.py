@@ -2,12 +2,11 @@
 the defaults (1024, four fakeram_256x128 banks, AUTO_ARM = 1). Each build runs its case list in
 one simulation; every case is reported on its own from the results file."""
 
-import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 import pytest
 
-from sp_runner import BUILD, MODELS, RTL, run_bench
+from sp_runner import BUILD, MODELS, RTL, run_cases
 
 SOURCES = [RTL / "survey_probe_pkg.sv", RTL / "sp_trace_ram.sv", RTL / "sp_trace_buf.sv",
            Path(__file__).resolve().parent / "tb_trace_buf.sv"]
@@ -55,30 +54,9 @@ def _run_build(session, build, monkeypatch):
     monkeypatch.setenv("SP_TB_AUTO_ARM", str(auto_arm))
     monkeypatch.setenv("SP_TB_CASES", ",".join(wanted))
     monkeypatch.setenv("SP_TB_COVERAGE_FILE", str(BUILD / build / "coverage.yml"))
-    results_xml = BUILD / build / f"cocotb_trace_buf.seed{seed}.result.xml"
-    if results_xml.exists():
-        results_xml.unlink()
-    ended = "the simulation ended early"
-    try:
-        run_bench("trace_buf", "tb_trace_buf", "cocotb_trace_buf",
-                  parameters={"TRACE_DEPTH": depth, "AUTO_ARM": auto_arm}, seed=seed,
-                  sources=sources, build_name=build)
-    except (SystemExit, RuntimeError) as exc:
-        # Failing cases are reported one by one below; a failed build leaves no results.
-        ended = f"the build or simulation stopped: {exc}"
-    outcome = {"": f"did not run ({ended}; an assertion failure stops the simulation)"}
-    if results_xml.exists():
-        for case in ElementTree.parse(results_xml).getroot().iter("testcase"):
-            bad = case.find("failure")
-            if bad is None:
-                bad = case.find("error")
-            if bad is not None:
-                outcome[case.get("name")] = "failed: " + (bad.get("message") or "")
-            elif case.find("skipped") is not None:
-                outcome[case.get("name")] = "skipped"
-            else:
-                outcome[case.get("name")] = "passed"
-    return outcome
+    return run_cases("trace_buf", "tb_trace_buf", "cocotb_trace_buf", seed=seed,
+                     build_name=build, sources=sources,
+                     parameters={"TRACE_DEPTH": depth, "AUTO_ARM": auto_arm})
 
 
 def _check(request, monkeypatch, build, case):

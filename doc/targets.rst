@@ -25,3 +25,10 @@ commit                a committed configuration applies within 1 cycle of  ``mak
 By design (see :doc:`pipeline`) ``trig_o`` rises in cycle N+2 for an event in cycle N, and a
 commit lands at the end of the cycle whose ``idle_next`` is high, so the first cycle under the
 new configuration is the idle cycle itself.
+
+"The sequencer's next stage-0 cycle" in the commit target means its next idle cycle: stage 0
+with no partial repeat count and no running timeout (a stage-0 cycle with a partial count is
+not one). A pending commit lands at the end of cycle X, the first cycle whose ``idle_next``
+is high; cycle X+1 is that idle cycle and the first one evaluated under the new settings, so
+the latency is 0 by design. The benches measure it on every commit and fail if the new
+settings apply before that idle cycle or more than 1 cycle after it.

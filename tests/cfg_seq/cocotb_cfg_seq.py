@@ -8,7 +8,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, with_timeout
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer, with_timeout
 from cocotb_coverage.coverage import CoverPoint, coverage_db
 
 from sp_model import defs
@@ -22,7 +22,9 @@ TRACE_DEPTH = int(os.environ.get("SP_TRACE_DEPTH", defs.TRACE_DEPTH))
 MAX_GNT_LAT = int(os.environ.get("SP_MAX_GNT_LAT", defs.MAX_GNT_LAT))
 NUM_STAGES = defs.TRIG_STAGES
 CNT_MAX = defs.mask(defs.CNT_W)
-BUILD_DIR = Path(__file__).resolve().parents[2] / "build" / os.environ.get("SP_BUILD", "cfg_seq")
+BUILD_ROOT = Path(os.environ.get("SP_BUILD_ROOT",
+                                 str(Path(__file__).resolve().parents[2] / "build")))
+BUILD_DIR = BUILD_ROOT / os.environ.get("SP_BUILD", "cfg_seq")
 
 SPEC_SEQ = "sequencer: 'Sequencer state and cycle update' (the per-cycle pseudo-code)"
 SPEC_FIRE = "sequencer: 'Fire' (trig_o is a flop of the fire; counter 16 bits saturating, " \
@@ -74,9 +76,10 @@ def cover_commit_while(where):
 
 @CoverPoint("cfg_seq.shadow.event", vname="what",
             bins=["cancel", "cancel_in_idle_cycle", "staged_write_pending",
-                  "staged_write_in_landing_cycle", "commit_pending",
+                  "staged_write_in_commit_cycle", "staged_write_in_landing_cycle",
+                  "commit_pending", "commit_and_cancel", "commit_and_cancel_pending",
                   "land_at_once", "land_later", "land_in_fire_cycle", "land_in_timeout_cycle",
-                  "mix_distinguishing_landing", "clear_with_landing"])
+                  "mix_distinguishing_landing", "clear_with_landing", "reset_with_pending"])
 def cover_shadow_event(what):
     pass
 
@@ -228,13 +231,13 @@ class Bench:
         self.armed = True
         self.prev_fire = False
         self.open_commits = []          # commit-target measurements in flight
-        self.latencies = []             # landing cycle minus idle cycle, per commit
-        self.mix_window = []            # (cycle, kind, old, new) pending alternative checks
+        self.latencies = []             # first new cycle minus first idle cycle, per commit
+        self.mix_window = []            # (cycle, old) pending alternative checks
         self.distinguishing = 0
         self.landings = 0
         self.fires = 0
-        self.prev_idle_next = None
         self.first_armed = False
+        self.dropped_writes = []        # (cycle, pending_o seen) of every dropped staged write
         self._pack_cache = []
 
     # -- reset ---------------------------------------------------------------------------
@@ -253,16 +256,21 @@ class Bench:
         dut.ts_i.value = 0
 
     async def start(self):
-        """Clock, then a reset from the random initial state."""
+        """Reset low and the clock low first, then the clock: no edge meets random state with
+        reset released."""
         self.drive_idle()
-        self.dut.rst_ni.value = 0  # power-on: reset from time 0 (flops start random)
-        cocotb.start_soon(Clock(self.dut.clk_i, CLK_NS, unit="ns").start())
+        self.dut.rst_ni.value = 0
+        self.dut.clk_i.value = 0
+        await Timer(3, unit="ns")
+        Clock(self.dut.clk_i, CLK_NS, unit="ns").start(start_high=False)
         await self.reset()
 
     async def reset(self, cycles=2):
         """Assert rst_ni after an edge (asynchronously), check the reset values at once."""
         dut = self.dut
         self.drive_idle()
+        if self.shd.pending:
+            cover_shadow_event("reset_with_pending")
         dut.rst_ni.value = 0
         await ReadOnly()
         self.seq.reset()
@@ -295,12 +303,12 @@ class Bench:
             self.fail(name, fmt(int(expected)), fmt(got), spec)
         return got
 
-    def check_cfg(self, name, cfg):
+    def check_cfg(self, name, cfg, spec=SPEC_SHADOW):
         got = self.get(name)
         want = self.packed(cfg)
         if got != want:
             diff = got ^ want
-            self.fail(name, f"{want:#x}", f"{got:#x} (differing bits {diff:#x})", SPEC_SHADOW)
+            self.fail(name, f"{want:#x}", f"{got:#x} (differing bits {diff:#x})", spec)
 
     def packed(self, cfg):
         """pack_cfg with a small cache (the model replaces, never mutates, its copies)."""
@@ -334,7 +342,7 @@ class Bench:
 
         `stage_write` is (offset, value) of a staged register write; `stage_cfg` a whole new
         staged copy. `eval_` defaults to the bench's armed state (no eval in ARM/DISARM
-        cycles). Returns a dict of what the DUT did in this cycle."""
+        cycles). Returns a dict of what the model says of this cycle (the DUT agreed)."""
         dut = self.dut
         rec = rec if rec is not None else MISS
         if eval_ is None:
@@ -357,23 +365,32 @@ class Bench:
         dut.stg_we_i.value = int(new_staged is not None)
         dut.stg_cfg_i.value = self.packed(new_staged) if new_staged is not None else 0
         await ReadOnly()
+        # the commit target first: a late or early landing is reported as the target it misses
+        self.measure_commits()
         self.check_state("flop outputs")
 
-        # the model, in the order of the top level: sequencer, then shadow
+        # the model, in the order of the top level: sequencer, then shadow; the sequencer
+        # evaluates this cycle under the one active configuration and records which
         seq, shd = self.seq, self.shd
         cfg = shd.active
+        cfg_id = shd.active_id
         start_state = seq.state()
         was_pending = shd.pending
         was_idle = seq.idle
         if eval_ and not was_idle:
             cover_stage(seq.stage)
-        fire, idle_next = seq.step(rec, fault, cfg, eval_, sw_trig, arm, clear, self.ts)
+        fire, idle_next = seq.step(rec, fault, cfg, eval_, sw_trig, arm, clear, self.ts,
+                                   cfg_id=cfg_id)
         event = seq.last_event
         exp_next = shd.next_active(idle_next, commit, cancel)
+        accepted_write = None
         if new_staged is not None:
-            accepted = shd.stage_cfg(new_staged)
-            if not accepted:
-                cover_shadow_event("staged_write_pending")
+            accepted_write = shd.stage_cfg(new_staged, commit)
+            if not accepted_write:
+                self.dropped_writes.append((self.cycle, self.get("pending_o")))
+                cover_shadow_event("staged_write_pending" if was_pending
+                                   else "staged_write_in_commit_cycle")
+        committed_copy = shd.staged
         landed, rejected = shd.step(commit, cancel, clear, idle_next)
 
         # combinational outputs; around a landing the cycle is also evaluated under the
@@ -388,11 +405,11 @@ class Bench:
                 self.distinguishing += 1
                 cover_shadow_event("mix_distinguishing_landing")
         if got_fire != int(fire) or got_idle_next != int(idle_next):
-            self.fail_seq(rec, fault, cfg, eval_, sw_trig, start_state, fire, idle_next,
-                          got_fire, got_idle_next, alt, alt_name)
+            self.fail_seq(rec, fault, cfg, cfg_id, eval_, sw_trig, start_state, fire,
+                          idle_next, got_fire, got_idle_next, alt, alt_name)
         self.check("landed_o", landed, SPEC_SHADOW)
         self.check("rejected_o", rejected, SPEC_SHADOW)
-        self.check_cfg("next_o", exp_next)
+        self.check_cfg("next_o", exp_next, SPEC_NEXT)
 
         # cover data
         if eval_ and seq.stage > 0:
@@ -411,9 +428,13 @@ class Bench:
             cover_restart(start_state[0])
         if rejected:
             cover_reject(shd.reason)
+        if commit and cancel:
+            cover_shadow_event("commit_and_cancel_pending" if was_pending
+                               else "commit_and_cancel")
         if commit and was_pending:
             cover_shadow_event("commit_pending")
-        if commit and not was_pending and not rejected:
+        accepted_commit = commit and not was_pending and not rejected
+        if accepted_commit:
             if not eval_:
                 cover_commit_while("disarmed")
             elif was_idle:
@@ -438,21 +459,23 @@ class Bench:
             if new_staged is not None:
                 cover_shadow_event("staged_write_in_landing_cycle")
 
-        # commit target and the old/new check around landings
-        self.track_commit(commit and not was_pending and not rejected, cancel and was_pending,
-                          got_idle_next, landed)
+        # commit target: a new measurement per accepted commit, dropped by a cancel
+        if accepted_commit:
+            self.open_commits.append({"cycle": self.cycle, "cfg": committed_copy,
+                                      "id": cfg_id + 1, "idle": None})
+        if cancel and was_pending:
+            self.open_commits = []
         if expect is not None:
             for key, want in expect.items():
                 got = {"fire": got_fire, "idle_next": got_idle_next, "landed": landed,
-                       "rejected": rejected}[key]
-                if int(got) != int(want):
+                       "rejected": rejected, "write_accepted": accepted_write}[key]
+                if int(bool(got)) != int(want):
                     self.fail(f"directed expectation '{key}' (model state before the cycle "
                               f"s,c,t={start_state}, after {seq.state()}, event {event})",
                               want, got, "the test's own reading of the spec")
 
         # advance
         self.prev_fire = fire
-        self.prev_idle_next = got_idle_next
         if arm:
             self.armed = True
             self.first_armed = True
@@ -464,10 +487,10 @@ class Bench:
         self.cycle += 1
         self.ts = (self.ts + 1) & defs.TS_MASK
         return {"fire": fire, "idle_next": idle_next, "landed": landed, "rejected": rejected,
-                "event": event}
+                "event": event, "cfg_id": cfg_id}
 
-    def fail_seq(self, rec, fault, cfg, eval_, sw_trig, state, fire, idle_next, got_fire,
-                 got_idle_next, alt, alt_name):
+    def fail_seq(self, rec, fault, cfg, cfg_id, eval_, sw_trig, state, fire, idle_next,
+                 got_fire, got_idle_next, alt, alt_name):
         stg = cfg.stages[state[0]]
         match = comparator_match(stg, rec, fault)
         spec = SPEC_SEQ
@@ -479,43 +502,46 @@ class Bench:
             else:
                 note = ("; the DUT matches neither the old nor the new configuration "
                         "(mixed settings?)")
-        self.fail("fire_o/idle_next_o", f"fire={int(fire)} idle_next={int(idle_next)}",
+        self.fail("fire_o/idle_next_o",
+                  f"fire={int(fire)} idle_next={int(idle_next)} under configuration #{cfg_id}",
                   f"fire={got_fire} idle_next={got_idle_next} [model state s,c,t={state}, "
                   f"eval={int(bool(eval_))} sw_trig={int(bool(sw_trig))} match={int(match)} "
                   f"S={cfg.stage_count} R={stg.repeat_count} T={stg.timeout} "
                   f"consecutive={stg.consecutive} rec={rec} fault={fault:#x}]{note}", spec)
 
     # -- commit target -------------------------------------------------------------------
-    def track_commit(self, accepted, cancelled, dut_idle_next, dut_landed):
-        """Per valid commit: the first cycle under the new configuration (landing + 1) must be
-        within one cycle of the first idle cycle after the command (idle_next + 1)."""
-        if accepted:
-            self.open_commits.append({"cycle": self.cycle, "idle": None, "land": None})
-        if cancelled:
-            self.open_commits = []
+    def measure_commits(self):
+        """At the start of cycle X, for every accepted commit (command cycle C < X) not yet
+        applied: the reference is the sequencer's first idle (stage-0, no partial count)
+        cycle after C, from the model, with the DUT's stage checked to be 0 there; the
+        measured point is the first cycle whose DUT flops show the commit applied (commit
+        state LANDED, active copy equal to the committed copy). That cycle must be at or
+        after the reference and at most one cycle later."""
+        if not self.open_commits:
             return
-        for item in self.open_commits:
-            if item["idle"] is None and dut_idle_next:
-                item["idle"] = self.cycle + 1
-            if item["land"] is None and self.get("landed_o"):
-                item["land"] = self.cycle + 1
         still_open = []
         for item in self.open_commits:
-            idle, land = item["idle"], item["land"]
-            if land is not None and idle is not None:
-                delta = land - idle
+            cycle = self.cycle
+            if item["idle"] is None and self.seq.idle:
+                item["idle"] = cycle
+                self.check("seq_stage_o", 0, f"{SPEC_TARGET} [reference stage-0 cycle]")
+            applied = self.get("commit_state_o") == defs.COMMIT_LANDED
+            idle = item["idle"]
+            where = f"commit target (commit in cycle {item['cycle']})"
+            if applied:
+                self.check_cfg("active_o", item["cfg"], SPEC_TARGET)
+                if idle is None:
+                    self.fail(where, "no new settings before the sequencer is idle",
+                              f"applied in cycle {cycle} with the sequencer still busy",
+                              SPEC_TARGET)
+                delta = cycle - idle
                 self.latencies.append(delta)
-                if abs(delta) > 1:
-                    self.fail(f"commit target (commit in cycle {item['cycle']})",
-                              f"first new cycle within 1 of idle cycle {idle}",
-                              f"first new cycle {land}", SPEC_TARGET)
-            elif land is not None:
-                self.fail(f"commit target (commit in cycle {item['cycle']})",
-                          "landing only once the sequencer reaches idle",
-                          f"landed before any idle_next (first new cycle {land})", SPEC_TARGET)
-            elif idle is not None and self.cycle + 1 > idle + 1:
-                self.fail(f"commit target (commit in cycle {item['cycle']})",
-                          f"first new cycle by {idle + 1}", "not landed", SPEC_TARGET)
+                if delta > 1:
+                    self.fail(where, f"applied by cycle {idle + 1} (stage-0 cycle {idle})",
+                              f"applied in cycle {cycle}", SPEC_TARGET)
+            elif idle is not None and cycle > idle + 1:
+                self.fail(where, f"applied by cycle {idle + 1} (stage-0 cycle {idle})",
+                          f"not applied in cycle {cycle}", SPEC_TARGET)
             else:
                 still_open.append(item)
         self.open_commits = still_open
@@ -546,10 +572,15 @@ class Bench:
             results.append(await self.step(**kwargs))
         return results
 
+    async def write_staged(self, cfg):
+        """Stage `cfg` by register writes (nothing pending: every write is accepted)."""
+        for off, value in config_writes(self.shd.staged, cfg):
+            await self.step(stage_write=(off, value), expect={"write_accepted": 1})
+        assert self.shd.staged == cfg, "bench error: staged copy not as written"
+
     async def load(self, cfg):
         """Stage `cfg` by register writes and commit it; wait until it lands."""
-        for off, value in config_writes(self.shd.staged, cfg):
-            await self.step(stage_write=(off, value))
+        await self.write_staged(cfg)
         await self.step(commit=True)
         for _ in range(200):
             if not self.shd.pending:
@@ -565,6 +596,11 @@ class Bench:
     async def fast(self, cycles, rec, fault=0, eval_=True):
         """`cycles` E cycles of constant input without per-cycle checks (long counts); the
         state and counters are checked at the next step."""
+        assert not self.shd.pending, "bench error: fast() skips the commit measurement"
+        if self.open_commits:
+            # a landing of the last step is measured in a checked cycle first
+            await self.step(rec=rec, fault=fault, eval_=eval_)
+            cycles -= 1
         dut = self.dut
         dut.tap_i.value = defs.pack_tap(rec)
         dut.fault_i.value = fault
@@ -573,9 +609,11 @@ class Bench:
             getattr(dut, name).value = 0
         dut.ts_i.value = self.ts
         for _ in range(cycles):
-            fire, idle_next = self.seq.step(rec, fault, self.shd.active, eval_, ts=self.ts)
+            fire, idle_next = self.seq.step(rec, fault, self.shd.active, eval_, ts=self.ts,
+                                            cfg_id=self.shd.active_id)
             self.shd.step(idle_next=idle_next)
             self.prev_fire = fire
+            self.fires += int(fire)
         await ClockCycles(dut.clk_i, cycles)
         self.cycle += cycles
         self.first_armed = False
@@ -583,7 +621,7 @@ class Bench:
     def report(self):
         self.dut._log.info(
             f"[{self.name}] cycles={self.cycle} fires={self.fires} landings={self.landings} "
-            f"commit latencies (first new cycle - idle cycle) {sorted(set(self.latencies))} "
+            f"commit latencies (first new cycle - stage-0 cycle) {sorted(set(self.latencies))} "
             f"over {len(self.latencies)} commits; distinguishing landing cycles "
             f"{self.distinguishing}")
 
@@ -593,26 +631,28 @@ async def run_with_watchdog(body, cycles):
     await with_timeout(body, cycles * CLK_NS, "ns")
 
 
-def bench_test(budget):
+def bench_test(budget, name=None, expect_fail=False):
     """Decorator: a cocotb test with a fresh bench, a reset and a cycle watchdog."""
     def wrap(func):
+        test_name = name or func.__name__
+
         async def test(dut):
-            bench = Bench(dut, func.__name__, seed_offset=zlib.crc32(func.__name__.encode()) & 0xFFFF)
+            bench = Bench(dut, test_name, seed_offset=zlib.crc32(test_name.encode()) & 0xFFFF)
 
             async def body():
                 await bench.start()
                 await func(bench)
                 bench.report()
             await run_with_watchdog(body(), budget)
-        test.__name__ = func.__name__
-        test.__qualname__ = func.__name__
+        test.__name__ = test_name
+        test.__qualname__ = test_name
         test.__doc__ = func.__doc__
-        return cocotb.test()(test)
+        return cocotb.test(expect_fail=expect_fail)(test)
     return wrap
 
 
 # ------------------------------------------------------------------------------------------------
-# Directed tests
+# Directed tests: reset and commit timing
 # ------------------------------------------------------------------------------------------------
 @bench_test(budget=400)
 async def reset_values_and_default_trigger(bench):
@@ -625,30 +665,68 @@ async def reset_values_and_default_trigger(bench):
     assert bench.seq.trig_count == defs.NUM_FAULTS + 1
 
 
-@bench_test(budget=2000)
-async def commit_while_idle_and_disarmed(bench):
-    """A commit while idle lands in its command cycle; so does one while disarmed."""
+@bench_test(budget=1500)
+async def commit_while_idle(bench):
+    """A commit while idle lands in its command cycle: the next cycle is under the new
+    settings. A commit in an idle cycle that starts a partial count waits for idle."""
     new = base_config(2)
-    for off, value in config_writes(bench.shd.staged, new):
-        await bench.step(stage_write=(off, value))
+    await bench.write_staged(new)
     await bench.step(commit=True, expect={"landed": 1})
-    await bench.step(rec=hit(0))
+    await bench.step(rec=hit(0), expect={"fire": 0})
     await bench.step(rec=hit(1), expect={"fire": 1})
-    # partial count in stage 0, then DISARM: the disarmed cycle is idle, the commit lands there
+    # idle at the start of the command cycle, but its match starts a partial count
+    cfg = base_config(1)
+    cfg.stages[0].repeat_count = 3
+    cfg.stages[0].timeout = 6
+    await bench.load(cfg)
+    await bench.write_staged(base_config(2))
+    await bench.step(commit=True, rec=hit(0), expect={"landed": 0, "idle_next": 0})
+    await bench.run(5, rec=MISS, expect={"landed": 0, "idle_next": 0})
+    await bench.step(rec=MISS, expect={"landed": 1, "idle_next": 1})  # stage-0 timeout
+    await bench.step(rec=hit(0), expect={"fire": 0})
+    await bench.step(rec=hit(1), expect={"fire": 1})
+    assert bench.latencies and set(bench.latencies) == {0}, bench.latencies
+
+
+@bench_test(budget=1500)
+async def commit_while_disarmed(bench):
+    """A disarmed sequencer is idle: a commit lands in its command cycle, even with the
+    comparator matching, and nothing fires while disarmed."""
     cfg = base_config(1)
     cfg.stages[0].repeat_count = 3
     await bench.load(cfg)
     await bench.step(rec=hit(0))
     await bench.step(rec=hit(0), expect={"idle_next": 0})
-    await bench.step(stage_write=(defs.CFG_PRE_COUNT, 7))
+    await bench.write_staged(base_config(1))
     await bench.step(commit=True, expect={"landed": 0})
     await bench.step(rec=MISS, expect={"landed": 0})
+    # DISARM: not evaluated, idle next, the pending commit lands there
     await bench.step(disarm=True, rec=hit(0), expect={"landed": 1, "fire": 0})
-    # while disarmed, a commit lands at once and no record fires
-    await bench.step(stage_write=(defs.CFG_PRE_COUNT, 9))
-    await bench.step(commit=True, rec=hit(0), expect={"landed": 1, "fire": 0})
-    await bench.run(3, rec=hit(0), expect={"fire": 0})
-    await bench.step(sw_trig=True, expect={"fire": 0})
+    # while disarmed: a commit lands at once and no record fires
+    new = base_config(1)
+    new.stages[0].addr_value = 0xB000
+    await bench.write_staged(new)
+    await bench.step(commit=True, rec=TapRecord(addr=0xB000), expect={"landed": 1, "fire": 0})
+    await bench.run(3, rec=TapRecord(addr=0xB000), expect={"fire": 0})
+    await bench.step(arm=True, rec=TapRecord(addr=0xB000), expect={"fire": 0})
+    await bench.step(rec=TapRecord(addr=0xB000), expect={"fire": 1})
+
+
+@bench_test(budget=1500)
+async def commit_while_stage0_partial(bench):
+    """A partial count in stage 0 is not idle: the commit waits for a consecutive restart."""
+    cfg = base_config(1)
+    cfg.stages[0].repeat_count = 4
+    cfg.stages[0].consecutive = 1
+    await bench.load(cfg)
+    await bench.write_staged(base_config(2))
+    await bench.step(rec=hit(0))
+    await bench.step(rec=hit(0))
+    await bench.step(commit=True, rec=hit(0), expect={"landed": 0, "idle_next": 0})
+    assert bench.seq.state() == (0, 3, 2)
+    await bench.step(rec=MISS, expect={"landed": 1, "idle_next": 1, "fire": 0})
+    await bench.step(rec=hit(0))
+    await bench.step(rec=hit(1), expect={"fire": 1})
 
 
 async def enter_stage2(bench, stage2_repeat=3, stage2_timeout=0):
@@ -680,6 +758,7 @@ async def commit_in_stage2_lands_at_fire(bench):
     # the fire of the old configuration and the landing share the cycle
     await bench.step(rec=hit(2), expect={"fire": 1, "idle_next": 1, "landed": 1})
     await bench.step(rec=hit(2), expect={"fire": 0})
+    assert bench.latencies and set(bench.latencies) == {0}, bench.latencies
     await bench.step(rec=TapRecord(addr=0xB000), expect={"fire": 1})
 
 
@@ -697,6 +776,7 @@ async def commit_in_stage2_lands_at_timeout(bench):
     last = await bench.step(rec=hit(2), expect={"landed": 1, "idle_next": 1, "fire": 0})
     assert last["event"] == "timeout"
     await bench.step(rec=TapRecord(addr=0xB000), expect={"fire": 1})
+    assert bench.latencies and set(bench.latencies) == {0}, bench.latencies
 
 
 @bench_test(budget=2000)
@@ -706,10 +786,21 @@ async def landing_cycle_old_configuration_fires(bench):
     await bench.load(base_config(1))
     new = base_config(1)
     new.stages[0].addr_value = 0xB000
-    for off, value in config_writes(bench.shd.staged, new):
-        await bench.step(stage_write=(off, value))
-    await bench.step(commit=True, rec=hit(0), expect={"fire": 1, "landed": 1})
-    await bench.step(rec=hit(0), expect={"fire": 0})
+    await bench.write_staged(new)
+    res = await bench.step(commit=True, rec=hit(0), expect={"fire": 1, "landed": 1})
+    old_id = res["cfg_id"]
+    res = await bench.step(rec=hit(0), expect={"fire": 0})
+    assert res["cfg_id"] == old_id + 1
+    await bench.step(rec=TapRecord(addr=0xB000), expect={"fire": 1})
+    # and from a later stage: the old last stage fires while a commit is pending
+    await bench.load(base_config(2))
+    await bench.step(rec=hit(0))
+    await bench.write_staged(new)
+    await bench.step(commit=True, rec=MISS, expect={"landed": 0})
+    # with a CLEAR in the landing cycle: the fire and the landing count after the clear
+    await bench.step(rec=hit(1), clear=True, expect={"fire": 1, "landed": 1})
+    assert bench.seq.trig_count == 1 and bench.shd.land_count == 1
+    await bench.step(rec=hit(1), expect={"fire": 0})
     await bench.step(rec=TapRecord(addr=0xB000), expect={"fire": 1})
 
 
@@ -728,18 +819,21 @@ async def landing_flags_not_mixed(bench):
         new = base_config(1)
         new.stages[0].repeat_count = new_rep
         new.stages[0].consecutive = 1
-        for off, value in config_writes(bench.shd.staged, new):
-            await bench.step(stage_write=(off, value))
+        await bench.write_staged(new)
         await bench.step(commit=True, rec=MISS, expect={"landed": 1})
         await bench.step(rec=hit(0), expect={"fire": int(max(new_rep, 1) == 1)})
         await bench.run(4, rec=MISS)
     # stage count: old S=1, new S=2 (stage 0 leaves into stage 1 instead of firing)
     await bench.load(base_config(1))
-    for off, value in config_writes(bench.shd.staged, base_config(2)):
-        await bench.step(stage_write=(off, value))
+    await bench.write_staged(base_config(2))
     await bench.step(commit=True, expect={"landed": 1})
     await bench.step(rec=hit(0), expect={"fire": 0})
     await bench.step(rec=hit(1), expect={"fire": 1})
+    # and the other way: old S=2, new S=1, the landing cycle matches stage 0
+    await bench.write_staged(base_config(1))
+    await bench.step(commit=True, rec=hit(0), expect={"landed": 0, "fire": 0})
+    await bench.step(rec=hit(1), expect={"landed": 1, "fire": 1})
+    await bench.step(rec=hit(0), expect={"fire": 1})
     # timeout: old stage-0 timeout 1, new 3, partial count started on the first new cycle
     first = base_config(1)
     first.stages[0].repeat_count = 4
@@ -747,8 +841,7 @@ async def landing_flags_not_mixed(bench):
     await bench.load(first)
     new = first.copy()
     new.stages[0].timeout = 3
-    for off, value in config_writes(bench.shd.staged, new):
-        await bench.step(stage_write=(off, value))
+    await bench.write_staged(new)
     await bench.step(commit=True, expect={"landed": 1})
     await bench.step(rec=hit(0), expect={"idle_next": 0})
     await bench.step(rec=MISS, expect={"idle_next": 0})
@@ -758,48 +851,92 @@ async def landing_flags_not_mixed(bench):
     new2 = first.copy()
     new2.stages[0].timeout = 1
     new2.stages[0].addr_mask = 0xFFFF
-    for off, value in config_writes(bench.shd.staged, new2):
-        await bench.step(stage_write=(off, value))
+    await bench.write_staged(new2)
     await bench.step(commit=True, expect={"landed": 1})
     await bench.step(rec=hit(0), expect={"idle_next": 0})
     await bench.step(rec=MISS, expect={"idle_next": 1})
 
 
-REJECT_CASES = [
-    ("pre_count", lambda: TRACE_DEPTH + 1, defs.REASON_PRE_ABOVE_DEPTH),
+# ------------------------------------------------------------------------------------------------
+# Directed tests: rejections, lock, cancel
+# ------------------------------------------------------------------------------------------------
+REJECT_CASES = {
+    "pre_above_depth": ([("pre_count", lambda: TRACE_DEPTH + 1)], defs.REASON_PRE_ABOVE_DEPTH),
+    "stages_zero": ([("stage_count", lambda: 0)], defs.REASON_STAGES_ZERO),
+    "stages_above_max": ([("stage_count", lambda: NUM_STAGES + 1)],
+                         defs.REASON_STAGES_ABOVE_MAX),
+    "gnt_limit_zero": ([("gnt_limit", lambda: 0)], defs.REASON_GNT_LIMIT_ZERO),
+    "gnt_limit_above_max": ([("gnt_limit", lambda: MAX_GNT_LAT + 1)],
+                            defs.REASON_GNT_LIMIT_ABOVE_MAX),
+    "capture_mode_bad": ([("capture_mode", lambda: 3)], defs.REASON_CAPTURE_MODE_BAD),
+}
+
+
+def make_reject_test(label, changes, reason):
+    async def body(bench):
+        """One rejection reason: rejected in the command cycle, also while the sequencer is
+        busy; the active copy unchanged and working; the staged copy kept as written;
+        reject error sticky; reason held until the next COMMIT."""
+        good = base_config(2)
+        await bench.load(good)
+        bad = good.copy()
+        for name, value in changes:
+            setattr(bad, name, value())
+        assert validate(bad, TRACE_DEPTH, NUM_STAGES, MAX_GNT_LAT) == reason
+        await bench.write_staged(bad)
+        await bench.step(rec=hit(0))  # stage 1: a rejection does not wait for the idle point
+        await bench.step(commit=True, rec=MISS, expect={"rejected": 1, "landed": 0})
+        assert bench.shd.reason == reason and bench.shd.state == defs.COMMIT_REJECTED
+        assert bench.shd.active == good and bench.shd.staged == bad
+        assert bench.shd.reject_err
+        await bench.run(3, rec=MISS, expect={"landed": 0})
+        await bench.step(rec=hit(1), expect={"fire": 1})  # the old settings still work
+        await bench.step(rec=hit(0), expect={"fire": 0})
+        # again while idle
+        await bench.step(rec=hit(1), expect={"fire": 1})
+        await bench.step(commit=True, expect={"rejected": 1, "landed": 0})
+        assert bench.shd.staged == bad and bench.shd.active == good
+        # the staged copy is still writable; fix it and commit
+        await bench.write_staged(good)
+        assert bench.shd.reason == reason and bench.shd.reject_err
+        await bench.step(commit=True, expect={"landed": 1, "rejected": 0})
+        assert bench.shd.reason == defs.REASON_NONE and bench.shd.reject_err
+        await bench.step(clear=True)
+        assert not bench.shd.reject_err
+        await bench.run(2)
+    body.__doc__ = f"Rejection {label}: " + body.__doc__
+    return bench_test(budget=2000, name=f"reject_{label}")(body)
+
+
+for _label, (_changes, _reason) in REJECT_CASES.items():
+    globals()[f"reject_{_label}"] = make_reject_test(_label, _changes, _reason)
+
+
+BOUNDARY_REJECTS = [
     ("pre_count", lambda: 0xFFFF, defs.REASON_PRE_ABOVE_DEPTH),
-    ("stage_count", lambda: 0, defs.REASON_STAGES_ZERO),
-    ("stage_count", lambda: NUM_STAGES + 1, defs.REASON_STAGES_ABOVE_MAX),
     ("stage_count", lambda: 15, defs.REASON_STAGES_ABOVE_MAX),
-    ("gnt_limit", lambda: 0, defs.REASON_GNT_LIMIT_ZERO),
-    ("gnt_limit", lambda: MAX_GNT_LAT + 1, defs.REASON_GNT_LIMIT_ABOVE_MAX),
     ("gnt_limit", lambda: 0xFFFF, defs.REASON_GNT_LIMIT_ABOVE_MAX),
-    ("capture_mode", lambda: 3, defs.REASON_CAPTURE_MODE_BAD),
 ]
-FIELD_OFFSET = {"pre_count": defs.CFG_PRE_COUNT, "gnt_limit": defs.CFG_GNT_LIMIT}
 
 
 async def stage_field(bench, name, value):
     cfg = bench.shd.staged.copy()
     setattr(cfg, name, value)
-    for off, word in config_writes(bench.shd.staged, cfg):
-        await bench.step(stage_write=(off, word))
+    await bench.write_staged(cfg)
 
 
 @bench_test(budget=4000)
 async def rejections(bench):
-    """Every reason code, its boundaries and the lowest-code rule; active unchanged, staged
-    kept, reject error sticky until CLEAR, reason held until the next COMMIT."""
+    """Reason boundaries and the lowest-code rule; active unchanged, staged kept, reject
+    error sticky until CLEAR (also with a rejection in the CLEAR cycle)."""
     good = base_config(2)
     await bench.load(good)
-    await bench.step(rec=hit(0))  # a rejection does not wait for the idle point
-    for name, value, reason in REJECT_CASES:
+    for name, value, reason in BOUNDARY_REJECTS:
         await stage_field(bench, name, value())
         await bench.step(commit=True, rec=MISS, expect={"rejected": 1, "landed": 0})
         assert bench.shd.reason == reason and bench.shd.active == good
         await bench.run(2, rec=MISS)
         await stage_field(bench, name, getattr(good, name))
-    await bench.step(rec=hit(1), expect={"fire": 1})
     # boundaries that are valid
     for name, value in (("pre_count", TRACE_DEPTH), ("pre_count", 0),
                         ("stage_count", NUM_STAGES), ("stage_count", 1),
@@ -812,19 +949,20 @@ async def rejections(bench):
     cfg.gnt_limit = 0
     cfg.capture_mode = 3
     cfg.stage_count = 0
-    for off, word in config_writes(bench.shd.staged, cfg):
-        await bench.step(stage_write=(off, word))
+    await bench.write_staged(cfg)
     await bench.step(commit=True, expect={"rejected": 1})
     assert bench.shd.reason == defs.REASON_STAGES_ZERO
     cfg.pre_count = TRACE_DEPTH + 7
-    for off, word in config_writes(bench.shd.staged, cfg):
-        await bench.step(stage_write=(off, word))
+    await bench.write_staged(cfg)
     await bench.step(commit=True, expect={"rejected": 1})
     assert bench.shd.reason == defs.REASON_PRE_ABOVE_DEPTH
     # CLEAR clears the reject error, not the state or the reason
     await bench.step(clear=True)
     assert bench.shd.state == defs.COMMIT_REJECTED and not bench.shd.reject_err
     await bench.run(2)
+    # a rejection in the CLEAR cycle sets it again
+    await bench.step(clear=True, commit=True, expect={"rejected": 1})
+    assert bench.shd.reject_err
     # a valid commit after a rejection
     await stage_field(bench, "pre_count", 3)
     await stage_field(bench, "gnt_limit", 5)
@@ -834,45 +972,146 @@ async def rejections(bench):
     await bench.run(2)
 
 
-@bench_test(budget=3000)
-async def lock_cancel_and_commit_while_pending(bench):
-    """Staged writes while pending are dropped; COMMIT while pending changes nothing; CANCEL
-    drops the commit, also in a cycle whose idle_next is high; CANCEL without one is a no-op."""
+@bench_test(budget=2000)
+async def staged_writes_while_pending(bench):
+    """Staged writes while a commit is pending are dropped, each in a cycle whose commit
+    status shows pending (what the slave logs them by); the copy that lands is the one
+    validated; after the landing the staged copy is writable again."""
     await bench.load(base_config(2))
-    await bench.step(cancel=True)                       # nothing pending: no change
-    assert bench.shd.state == defs.COMMIT_LANDED
     await bench.step(rec=hit(0))                        # stage 1: not idle
     await bench.step(stage_write=(defs.CFG_PRE_COUNT, 11))
     await bench.step(commit=True, expect={"landed": 0})
     staged = bench.shd.staged.copy()
-    for off, value in ((defs.CFG_PRE_COUNT, 12), (0x11, 5), (0x14, 0x1234), (defs.CFG_CTRL, 0)):
-        await bench.step(stage_write=(off, value))
+    bench.dropped_writes = []
+    writes = [(defs.CFG_PRE_COUNT, 12), (0x11, 5), (0x14, 0x1234), (defs.CFG_CTRL, 0),
+              (defs.CFG_GNT_LIMIT, 0), (0x32, 7)]
+    for off, value in writes:
+        await bench.step(stage_write=(off, value), expect={"write_accepted": 0, "landed": 0})
     assert bench.shd.staged == staged
-    await bench.step(commit=True)                       # while pending: no change
-    assert bench.shd.state == defs.COMMIT_PENDING
-    await bench.step(cancel=True, expect={"landed": 0})
-    assert bench.shd.state == defs.COMMIT_CANCELLED and not bench.shd.pending
-    await bench.step(rec=hit(1), expect={"fire": 1, "landed": 0})
-    await bench.run(2)
-    # pending again; the cancel falls in the cycle that returns to idle
-    await bench.step(rec=hit(0))
-    await bench.step(commit=True)
-    await bench.step(cancel=True, rec=hit(1), expect={"fire": 1, "idle_next": 1, "landed": 0})
-    await bench.run(2)
+    assert [seen for _, seen in bench.dropped_writes] == [1] * len(writes), \
+        "a dropped staged write must fall in a cycle with the commit status pending"
     # a staged write in the landing cycle is dropped too (the lock holds to the edge)
-    await bench.step(rec=hit(0))
-    await bench.step(commit=True)
-    staged = bench.shd.staged.copy()
     await bench.step(stage_write=(defs.CFG_PRE_COUNT, 99), rec=hit(1),
-                     expect={"fire": 1, "landed": 1})
-    assert bench.shd.staged == staged
-    # the staged copy is unlocked and kept
-    await bench.step(stage_write=(defs.CFG_PRE_COUNT, 13))
+                     expect={"fire": 1, "landed": 1, "write_accepted": 0})
+    assert bench.shd.active == staged and bench.shd.staged == staged
+    # unlocked and kept
+    await bench.step(stage_write=(defs.CFG_PRE_COUNT, 13), expect={"write_accepted": 1})
     assert bench.shd.staged.pre_count == 13
     await bench.step(commit=True, expect={"landed": 1})
     await bench.run(2)
 
 
+@bench_test(budget=2000)
+async def staged_write_in_commit_cycle(bench):
+    """A valid commit is pending from its command cycle on: a staged write in that cycle is
+    dropped, whether the commit lands at once or waits; the validated copy lands."""
+    await bench.load(base_config(2))
+    await bench.write_staged(base_config(1))
+    validated = bench.shd.staged.copy()
+    # lands at once: the write in the command cycle is dropped
+    await bench.step(commit=True, stage_write=(defs.CFG_PRE_COUNT, 21),
+                     expect={"landed": 1, "write_accepted": 0})
+    await bench.step()
+    assert bench.shd.active == validated and bench.shd.staged == validated
+    # waits: the write in the command cycle is dropped and the validated copy lands later;
+    # a write that would make the copy invalid cannot slip in
+    await bench.load(base_config(2))
+    await bench.write_staged(validated)
+    await bench.step(rec=hit(0))
+    await bench.step(commit=True, stage_write=(defs.CFG_CTRL, 0),
+                     expect={"landed": 0, "write_accepted": 0})
+    await bench.run(3, rec=MISS)
+    await bench.step(rec=hit(1), expect={"fire": 1, "landed": 1})
+    await bench.step()
+    assert bench.shd.active == validated and bench.shd.staged == validated
+    await bench.step(rec=hit(0), expect={"fire": 1})
+
+
+@bench_test(budget=2000)
+async def cancel(bench):
+    """CANCEL drops a pending commit (also in a cycle whose idle_next is high: no landing);
+    CANCEL without a pending commit changes nothing; the staged copy unlocks."""
+    await bench.load(base_config(2))
+    await bench.step(cancel=True)                       # nothing pending: no change
+    assert bench.shd.state == defs.COMMIT_LANDED
+    await bench.step(rec=hit(0))
+    await bench.write_staged(base_config(1))
+    await bench.step(commit=True, expect={"landed": 0})
+    await bench.step(cancel=True, expect={"landed": 0})
+    assert bench.shd.state == defs.COMMIT_CANCELLED and not bench.shd.pending
+    await bench.step(rec=hit(1), expect={"fire": 1, "landed": 0})
+    await bench.run(2, expect={"landed": 0})
+    await bench.step(cancel=True)                       # again: nothing pending
+    assert bench.shd.state == defs.COMMIT_CANCELLED
+    # pending again; the cancel falls in the cycle that returns to idle
+    await bench.step(rec=hit(0))
+    await bench.step(commit=True)
+    await bench.step(cancel=True, rec=hit(1), expect={"fire": 1, "idle_next": 1, "landed": 0})
+    await bench.run(2, expect={"landed": 0})
+    assert bench.shd.active == base_config(2)
+    # unlocked: a write is accepted
+    await bench.step(stage_write=(defs.CFG_PRE_COUNT, 5), expect={"write_accepted": 1})
+    await bench.step(commit=True, expect={"landed": 1})
+
+
+@bench_test(budget=2000)
+async def commit_and_cancel_same_cycle(bench):
+    """Commands act on the state at the start of the cycle: without a pending commit the
+    CANCEL is a no-op and the COMMIT acts (lands at once, waits, or is rejected); with one,
+    the COMMIT is a no-op and the CANCEL drops it, also in a cycle whose idle_next is high."""
+    await bench.load(base_config(2))
+    # nothing pending, idle: the COMMIT lands at once
+    await bench.write_staged(base_config(1))
+    await bench.step(commit=True, cancel=True, expect={"landed": 1})
+    assert bench.shd.state == defs.COMMIT_LANDED and bench.shd.active == base_config(1)
+    # nothing pending, busy sequencer: the COMMIT waits
+    await bench.load(base_config(2))
+    await bench.write_staged(base_config(3))
+    await bench.step(rec=hit(0))
+    await bench.step(commit=True, cancel=True, rec=MISS, expect={"landed": 0})
+    assert bench.shd.pending
+    # pending: COMMIT+CANCEL cancels, also in the cycle that fires (idle_next high)
+    await bench.step(commit=True, cancel=True, rec=hit(1),
+                     expect={"fire": 1, "idle_next": 1, "landed": 0})
+    assert bench.shd.state == defs.COMMIT_CANCELLED
+    await bench.run(2, expect={"landed": 0})
+    assert bench.shd.active == base_config(2)
+    # pending: COMMIT+CANCEL in a cycle without evaluation (idle_next high)
+    await bench.step(rec=hit(0))
+    await bench.step(commit=True, rec=MISS, expect={"landed": 0})
+    assert bench.shd.pending
+    await bench.step(commit=True, cancel=True, rec=MISS, eval_=False,
+                     expect={"idle_next": 1, "landed": 0})
+    assert bench.shd.state == defs.COMMIT_CANCELLED
+    await bench.run(2, expect={"landed": 0})
+    # nothing pending, invalid staged copy: rejected, CANCEL a no-op
+    await stage_field(bench, "stage_count", 0)
+    await bench.step(commit=True, cancel=True, expect={"rejected": 1, "landed": 0})
+    assert bench.shd.state == defs.COMMIT_REJECTED
+    await bench.run(2)
+
+
+@bench_test(budget=2000)
+async def commit_while_pending(bench):
+    """A COMMIT while pending changes nothing: not a second landing, not a new validation,
+    and not in the landing cycle either."""
+    await bench.load(base_config(3))
+    await bench.step(rec=hit(0))
+    await bench.write_staged(base_config(1))
+    await bench.step(commit=True, expect={"landed": 0})
+    count = bench.shd.land_count
+    await bench.run(3, commit=True, rec=MISS, expect={"landed": 0, "rejected": 0})
+    assert bench.shd.state == defs.COMMIT_PENDING
+    await bench.step(rec=hit(1))
+    # COMMIT in the landing cycle of the pending commit: one landing
+    await bench.step(commit=True, rec=hit(2), expect={"fire": 1, "landed": 1})
+    assert bench.shd.land_count == count + 1
+    await bench.step(rec=hit(0), expect={"fire": 1})
+
+
+# ------------------------------------------------------------------------------------------------
+# Directed tests: the sequencer
+# ------------------------------------------------------------------------------------------------
 @bench_test(budget=2000)
 async def first_cycle_after_arm(bench):
     """The ARM cycle is not evaluated; the first cycle after it is, in full."""
@@ -901,6 +1140,14 @@ async def first_cycle_after_arm(bench):
     await bench.step(rec=hit(0))
     await bench.step(rec=hit(1))
     await bench.step(rec=hit(2), expect={"fire": 1})
+    # repeat 2 on stage 0: the first armed cycle's match counts
+    cfg3 = base_config(1)
+    cfg3.stages[0].repeat_count = 2
+    await bench.load(cfg3)
+    await bench.step(disarm=True)
+    await bench.step(arm=True, rec=hit(0))
+    await bench.step(rec=hit(0), expect={"fire": 0})
+    await bench.step(rec=hit(0), expect={"fire": 1})
 
 
 @bench_test(budget=3000)
@@ -933,12 +1180,35 @@ async def repeat_counts_small(bench):
                 await bench.rearm()
 
 
-@bench_test(budget=300000)
-async def repeat_max_and_count_saturation(bench):
-    """Repeat count 0xFFFF (65535 matching cycles), then the trigger counter saturates at
-    0xFFFF; CLEAR and ARM clear it; a fire in the CLEAR cycle counts."""
+@bench_test(budget=3000)
+async def consecutive_restart_every_stage(bench):
+    """In every stage, a miss restarts a consecutive count (repeat 3); without consecutive
+    the count is kept."""
+    for stage_idx in range(NUM_STAGES):
+        for consecutive in (1, 0):
+            cfg = base_config(stage_idx + 1)
+            cfg.stages[stage_idx].repeat_count = 3
+            cfg.stages[stage_idx].consecutive = consecutive
+            await bench.load(cfg)
+            for idx in range(stage_idx):
+                await bench.step(rec=hit(idx))
+            await bench.run(2, rec=hit(stage_idx), expect={"fire": 0})
+            await bench.step(rec=MISS, expect={"idle_next": int(consecutive and not stage_idx)})
+            res = await bench.step(rec=hit(stage_idx))
+            assert res["fire"] == (not consecutive)
+            if consecutive:
+                await bench.step(rec=hit(stage_idx), expect={"fire": 0})
+                await bench.step(rec=hit(stage_idx), expect={"fire": 1})
+            assert bench.seq.idle
+
+
+@bench_test(budget=400000)
+async def repeat_max(bench):
+    """Repeat count 0xFFFF (65535 matching cycles): consecutive with matches only; not
+    consecutive with misses in between; consecutive restarted by a miss two matches short."""
     cfg = base_config(1)
     cfg.stages[0].repeat_count = CNT_MAX
+    cfg.stages[0].consecutive = 1
     await bench.load(cfg)
     await bench.step(rec=hit(0), expect={"fire": 0})
     await bench.fast(CNT_MAX - 3, hit(0))
@@ -946,6 +1216,12 @@ async def repeat_max_and_count_saturation(bench):
     await bench.step(rec=hit(0), expect={"fire": 1, "idle_next": 1})
     await bench.step(rec=hit(0), expect={"fire": 0})
     assert bench.seq.trig_count == 1
+    await bench.rearm()
+    # consecutive, a miss two matches short of the count restarts it
+    await bench.step(rec=hit(0))
+    await bench.fast(CNT_MAX - 3, hit(0))
+    await bench.step(rec=MISS, expect={"idle_next": 1})
+    await bench.run(4, rec=hit(0), expect={"fire": 0})
     await bench.rearm()
     # non-consecutive maximum with misses in between, in stage 1
     cfg = base_config(2)
@@ -958,7 +1234,12 @@ async def repeat_max_and_count_saturation(bench):
     await bench.step(rec=MISS, expect={"fire": 0})
     await bench.step(rec=hit(1), expect={"fire": 1})
     await bench.rearm()
-    # saturation: a stage matching every cycle fires every cycle
+
+
+@bench_test(budget=100000)
+async def trigger_count_saturation(bench):
+    """The trigger counter saturates at 0xFFFF; CLEAR and ARM clear it; a fire in the CLEAR
+    cycle counts after the clear."""
     always = Config.default(MAX_GNT_LAT, TRACE_DEPTH)
     always.stages[0].fault_mask = 0
     await bench.load(always)
@@ -976,11 +1257,41 @@ async def repeat_max_and_count_saturation(bench):
     await bench.run(2)
 
 
+@bench_test(budget=2000)
+async def commands_in_fire_cycle(bench):
+    """ARM, DISARM and CLEAR in a cycle whose match would fire: ARM and DISARM are not
+    evaluated (no fire, idle, the counter cleared by ARM); CLEAR keeps the fire and counts it
+    after the clear. Likewise for a software trigger."""
+    await bench.load(base_config(2))
+    for _ in range(3):
+        await bench.step(rec=hit(0))
+        await bench.step(rec=hit(1), expect={"fire": 1})
+    assert bench.seq.trig_count == 3
+    await bench.step(rec=hit(0))
+    await bench.step(arm=True, rec=hit(1), expect={"fire": 0, "idle_next": 1})
+    assert bench.seq.trig_count == 0 and bench.seq.stage == 0
+    await bench.step(rec=hit(1), expect={"fire": 0})
+    await bench.step(rec=hit(0))
+    await bench.step(rec=hit(1), expect={"fire": 1})
+    await bench.step(rec=hit(0))
+    await bench.step(disarm=True, rec=hit(1), expect={"fire": 0, "idle_next": 1})
+    assert bench.seq.trig_count == 1
+    await bench.step(arm=True)
+    await bench.step(rec=hit(0))
+    await bench.step(clear=True, rec=hit(1), expect={"fire": 1})
+    assert bench.seq.trig_count == 1
+    await bench.step(clear=True, sw_trig=True, expect={"fire": 1})
+    assert bench.seq.trig_count == 1
+    await bench.step(rec=hit(0))
+    await bench.step(clear=True, rec=MISS, expect={"fire": 0})
+    assert bench.seq.trig_count == 0 and bench.seq.stage == 1
+    await bench.step(rec=hit(1), expect={"fire": 1})
+
+
 @bench_test(budget=4000)
-async def timeouts(bench):
-    """Timeouts in stage 0 (from the first match) and in later stages; leave wins over the
-    timeout in the same cycle, a match that does not leave loses to it."""
-    # stage 0: a partial count is dropped T cycles after it began
+async def timeouts_stage0(bench):
+    """Stage 0's timer starts at its first match: a partial count is dropped T cycles after
+    it began (T = 1, 2, 3, 5), a match in the timeout cycle included."""
     for tmo in (1, 2, 3, 5):
         cfg = base_config(1)
         cfg.stages[0].repeat_count = 10
@@ -991,41 +1302,6 @@ async def timeouts(bench):
             await bench.step(rec=MISS, expect={"idle_next": 0})
         res = await bench.step(rec=hit(0), expect={"idle_next": 1})
         assert res["event"] == "timeout"
-    # stage k > 0 entered at the end of x spends x+1 .. x+T
-    for stage_idx in (1, 2, 3):
-        for tmo in (1, 4):
-            cfg = base_config(NUM_STAGES)
-            cfg.stages[stage_idx].timeout = tmo
-            await bench.load(cfg)
-            for idx in range(stage_idx):
-                await bench.step(rec=hit(idx))
-            for _ in range(tmo - 1):
-                await bench.step(rec=MISS, expect={"idle_next": 0})
-            res = await bench.step(rec=MISS, expect={"idle_next": 1})
-            assert res["event"] == "timeout"
-            assert bench.seq.stage == 0
-    # leave and timeout in the same cycle: leave wins (advance, and fire from the last stage)
-    cfg = base_config(3)
-    cfg.stages[1].timeout = 3
-    cfg.stages[2].timeout = 2
-    cfg.stages[2].repeat_count = 2
-    await bench.load(cfg)
-    await bench.step(rec=hit(0))
-    await bench.run(2, rec=MISS)
-    res = await bench.step(rec=hit(1))
-    assert res["event"] == "advance"
-    await bench.step(rec=hit(2))
-    res = await bench.step(rec=hit(2), expect={"fire": 1})
-    # a match that does not leave loses to the timeout
-    cfg = base_config(2)
-    cfg.stages[1].timeout = 3
-    cfg.stages[1].repeat_count = 4
-    await bench.load(cfg)
-    await bench.step(rec=hit(0))
-    await bench.step(rec=hit(1))
-    await bench.step(rec=hit(1))
-    res = await bench.step(rec=hit(1), expect={"idle_next": 1, "fire": 0})
-    assert res["event"] == "timeout"
     # stage 0 timeout with consecutive: a miss restarts the count and stops the timer
     cfg = base_config(1)
     cfg.stages[0].repeat_count = 4
@@ -1038,6 +1314,157 @@ async def timeouts(bench):
     await bench.step(rec=hit(0), expect={"idle_next": 0})
     await bench.step(rec=hit(0), expect={"idle_next": 1, "fire": 0})
     await bench.run(2)
+
+
+@bench_test(budget=4000)
+async def timeouts_later_stages(bench):
+    """A stage k > 0 entered at the end of x may spend x+1 .. x+T (T = 1, 2, 4); at the end of
+    x+T it returns to stage 0, also with a match that does not leave in that cycle."""
+    for stage_idx in (1, 2, 3):
+        for tmo in (1, 2, 4):
+            for match_last in (False, True):
+                cfg = base_config(NUM_STAGES)
+                cfg.stages[stage_idx].timeout = tmo
+                cfg.stages[stage_idx].repeat_count = 3
+                await bench.load(cfg)
+                for idx in range(stage_idx):
+                    await bench.step(rec=hit(idx))
+                for _ in range(tmo - 1):
+                    await bench.step(rec=MISS, expect={"idle_next": 0})
+                last = hit(stage_idx) if match_last else MISS
+                res = await bench.step(rec=last, expect={"idle_next": 1, "fire": 0})
+                assert res["event"] == "timeout"
+                assert bench.seq.stage == 0
+                await bench.step(rec=hit(stage_idx), expect={"fire": 0})
+
+
+@bench_test(budget=4000)
+async def timeout_match_in_timeout_cycle(bench):
+    """Leaving wins over the timeout in the same cycle (advance, and fire from the last
+    stage); a match that does not leave loses to it."""
+    cfg = base_config(3)
+    cfg.stages[1].timeout = 3
+    cfg.stages[2].timeout = 2
+    cfg.stages[2].repeat_count = 2
+    await bench.load(cfg)
+    await bench.step(rec=hit(0))
+    await bench.run(2, rec=MISS)
+    res = await bench.step(rec=hit(1))
+    assert res["event"] == "advance"
+    await bench.step(rec=hit(2))
+    await bench.step(rec=hit(2), expect={"fire": 1})
+    # timeout 1: the only cycle of the stage; a match leaves, a miss times out
+    cfg = base_config(2)
+    cfg.stages[1].timeout = 1
+    await bench.load(cfg)
+    await bench.step(rec=hit(0))
+    await bench.step(rec=hit(1), expect={"fire": 1})
+    await bench.step(rec=hit(0))
+    res = await bench.step(rec=MISS, expect={"idle_next": 1, "fire": 0})
+    assert res["event"] == "timeout"
+    # a match that does not leave loses to the timeout
+    cfg = base_config(2)
+    cfg.stages[1].timeout = 3
+    cfg.stages[1].repeat_count = 4
+    await bench.load(cfg)
+    await bench.step(rec=hit(0))
+    await bench.step(rec=hit(1))
+    await bench.step(rec=hit(1))
+    res = await bench.step(rec=hit(1), expect={"idle_next": 1, "fire": 0})
+    assert res["event"] == "timeout"
+    # stage 0 with repeat 2 and timeout 1: the second match comes in the timeout cycle
+    # of the first; leaving wins
+    cfg = base_config(1)
+    cfg.stages[0].repeat_count = 2
+    cfg.stages[0].timeout = 1
+    await bench.load(cfg)
+    await bench.step(rec=hit(0), expect={"idle_next": 0})
+    await bench.step(rec=hit(0), expect={"fire": 1})
+
+
+@bench_test(budget=12000)
+async def timeout_off(bench):
+    """Timeout 0 disables the timer: stage 0 partial counts and later stages wait for ever
+    (here 3000 cycles each)."""
+    cfg = base_config(3)
+    cfg.stages[0].repeat_count = 2
+    await bench.load(cfg)
+    await bench.step(rec=hit(0))
+    await bench.fast(3000, MISS)
+    await bench.step(rec=MISS, expect={"idle_next": 0})
+    await bench.step(rec=hit(0), expect={"idle_next": 0})   # stage 0 left
+    assert bench.seq.stage == 1
+    await bench.fast(3000, MISS)
+    await bench.step(rec=hit(1), expect={"idle_next": 0})
+    await bench.step(rec=MISS)
+    await bench.step(rec=hit(2), expect={"fire": 1})
+    # a timeout of 1 next to a stage with timeout 0: only stage 1 times out
+    cfg = base_config(2)
+    cfg.stages[1].timeout = 1
+    cfg.stages[0].repeat_count = 2
+    await bench.load(cfg)
+    await bench.step(rec=hit(0))
+    await bench.fast(500, MISS)
+    await bench.step(rec=hit(0))
+    await bench.step(rec=MISS, expect={"idle_next": 1})
+
+
+@bench_test(budget=3000)
+async def invert(bench):
+    """An inverted stage matches when its terms do not all hold, with its repeat count;
+    an inverted stage with no term matches nothing."""
+    cfg = base_config(2)
+    cfg.stages[1].invert = 1
+    cfg.stages[1].repeat_count = 2
+    await bench.load(cfg)
+    await bench.step(rec=hit(0))
+    await bench.step(rec=hit(1), expect={"fire": 0})  # terms hold: no match
+    await bench.step(rec=MISS, expect={"fire": 0})
+    await bench.step(rec=hit(1), expect={"fire": 0})
+    await bench.step(rec=hit(3), expect={"fire": 1})
+    cfg = base_config(1)
+    cfg.stages[0].invert = 1
+    cfg.stages[0].addr_mask = 0x000F
+    cfg.stages[0].addr_value = 0x0005
+    cfg.stages[0].fault_mask = 1 << defs.ORPHAN_RSP
+    await bench.load(cfg)
+    await bench.step(rec=TapRecord(addr=0x1235), fault=1 << defs.ORPHAN_RSP,
+                     expect={"fire": 0})
+    await bench.step(rec=TapRecord(addr=0x1235), fault=1 << defs.ID_REUSE,
+                     expect={"fire": 1})
+    await bench.step(rec=TapRecord(addr=0x1236), fault=1 << defs.ORPHAN_RSP,
+                     expect={"fire": 1})
+    cfg = Config.default(MAX_GNT_LAT, TRACE_DEPTH)
+    cfg.stages[0] = StageCfg(invert=1, repeat_count=1)
+    await bench.load(cfg)
+    await bench.run(5, rec=aimed_record(bench.rng, None), fault=defs.FAULT_ALL,
+                    expect={"fire": 0})
+
+
+@bench_test(budget=3000)
+async def trig_i_term(bench):
+    """trig_i (registered, control bit 6) as a term: a sequence waits for it in stage 1,
+    inverted in stage 2 (trig_i low), and alone fires a one-stage trigger."""
+    cfg = base_config(3)
+    cfg.stages[1] = StageCfg(ctrl_mask=1 << defs.CTRL_TRIG_IN,
+                             ctrl_value=1 << defs.CTRL_TRIG_IN, repeat_count=1)
+    cfg.stages[2] = StageCfg(ctrl_mask=1 << defs.CTRL_TRIG_IN,
+                             ctrl_value=1 << defs.CTRL_TRIG_IN, invert=1, repeat_count=2)
+    await bench.load(cfg)
+    await bench.step(rec=hit(0))
+    await bench.run(3, rec=hit(1), expect={"idle_next": 0})
+    await bench.step(rec=TapRecord(ext_trig=1))
+    assert bench.seq.stage == 2
+    await bench.step(rec=TapRecord(ext_trig=1), expect={"fire": 0})
+    await bench.step(rec=TapRecord(ext_trig=0), expect={"fire": 0})
+    await bench.step(rec=TapRecord(ext_trig=0), expect={"fire": 1})
+    cfg = base_config(1)
+    cfg.stages[0] = StageCfg(ctrl_mask=1 << defs.CTRL_TRIG_IN,
+                             ctrl_value=1 << defs.CTRL_TRIG_IN, repeat_count=1)
+    await bench.load(cfg)
+    await bench.run(3, rec=TapRecord(ext_trig=0, req=1, gnt=1, win=1), expect={"fire": 0})
+    await bench.step(rec=TapRecord(ext_trig=1), expect={"fire": 1})
+    await bench.step(rec=TapRecord(ext_trig=1), expect={"fire": 1})
 
 
 def field_configs():
@@ -1092,11 +1519,12 @@ async def comparator_fields(bench):
 
 
 @bench_test(budget=3000)
-async def software_trigger_and_several_fires(bench):
-    """SW_TRIGGER fires from any stage and returns to stage 0, not while disarmed; several
-    fires in one arming are each counted with their timestamp."""
+async def software_trigger_armed(bench):
+    """SW_TRIGGER fires in its command cycle from any stage, with or without a match, and
+    returns to stage 0 (a running timer with it)."""
     cfg = base_config(NUM_STAGES)
     cfg.stages[3].repeat_count = 2
+    cfg.stages[2].timeout = 3
     await bench.load(cfg)
     for depth in range(NUM_STAGES):
         for idx in range(depth):
@@ -1105,15 +1533,41 @@ async def software_trigger_and_several_fires(bench):
         assert bench.seq.stage == 0
     await bench.step(sw_trig=True, rec=hit(0), expect={"fire": 1})
     await bench.step(rec=hit(1), expect={"fire": 0})
+    await bench.step(rec=hit(0))
+    await bench.step(sw_trig=True, rec=hit(1), expect={"fire": 1})
+    await bench.step(rec=hit(1), expect={"fire": 0})
+    assert bench.seq.stage == 0
+
+
+@bench_test(budget=3000)
+async def software_trigger_disarmed(bench):
+    """SW_TRIGGER while disarmed, and in the ARM and DISARM cycles, does nothing."""
+    await bench.load(base_config(2))
+    await bench.step(rec=hit(0))
     await bench.step(disarm=True, sw_trig=True, expect={"fire": 0})
-    await bench.step(sw_trig=True, expect={"fire": 0})
+    await bench.run(3, sw_trig=True, expect={"fire": 0})
     await bench.step(arm=True, sw_trig=True, expect={"fire": 0})
+    assert bench.seq.trig_count == 0
+    await bench.step(rec=hit(0), expect={"fire": 0})
+    await bench.step(rec=hit(1), expect={"fire": 1})
+
+
+@bench_test(budget=3000)
+async def several_fires_one_arming(bench):
+    """Fires in one arming, back to back and spaced, each counted with its timestamp."""
+    cfg = base_config(NUM_STAGES)
+    cfg.stages[3].repeat_count = 2
+    await bench.load(cfg)
+    await bench.rearm()
     for _ in range(4):
         for idx in range(NUM_STAGES):
             await bench.step(rec=hit(idx))
         await bench.step(rec=MISS)
         await bench.step(rec=hit(3), expect={"fire": 1})
     assert bench.seq.trig_count == 4
+    await bench.load(base_config(1))
+    await bench.run(5, rec=hit(0), expect={"fire": 1})
+    assert bench.seq.trig_count == 9
     await bench.run(2)
 
 
@@ -1149,7 +1603,6 @@ async def random_traffic(bench, cycles):
     rng = bench.rng
     plan = []
     while bench.cycle < cycles:
-        staged_target = None
         if not plan and rng.random() < 0.05:
             target = random_config(rng, valid=rng.random() < 0.8)
             plan = config_writes(bench.shd.staged, target)
@@ -1183,6 +1636,11 @@ async def random_traffic(bench, cycles):
             kwargs["stage_write"] = (off, rng.getrandbits(32))
         elif roll < 0.38:
             kwargs["commit"] = True
+            if rng.random() < 0.2:
+                kwargs["cancel"] = True
+            elif rng.random() < 0.2 and bench.shd.staged_valid():
+                off = rng.choice(mapped_offsets(NUM_STAGES))
+                kwargs["stage_write"] = (off, rng.getrandbits(32))
         elif roll < 0.39:
             kwargs["cancel"] = True
         elif roll < 0.395:
@@ -1204,8 +1662,11 @@ async def random_traffic(bench, cycles):
 
 @bench_test(budget=30000)
 async def random_configs_and_commits(bench):
-    """Random configurations, commits, cancels and commands with random traffic."""
+    """Random configurations, commits, cancels and commands with random traffic; every
+    commit's latency measured."""
     await random_traffic(bench, int(os.environ.get("SP_RANDOM_CYCLES", 25000)))
+    assert len(bench.latencies) >= 20, f"too few commits measured: {len(bench.latencies)}"
+    assert bench.distinguishing > 0, "no landing cycle told the old and new settings apart"
 
 
 # ------------------------------------------------------------------------------------------------

@@ -35,8 +35,8 @@ def test_cfg_seq_small_params():
     try:
         run_bench("cfg_seq", "tb_cfg_seq", "cocotb_cfg_seq", seed=3, sources=SOURCES,
                   parameters={"TRACE_DEPTH": 64, "MAX_GNT_LAT": 16},
-                  testcase="reset_values_and_default_trigger,rejections,"
-                           "random_configs_and_commits",
+                  testcase="reset_values_and_default_trigger,rejections,reject_pre_above_depth,"
+                           "reject_gnt_limit_above_max,random_configs_and_commits",
                   build_name="cfg_seq_small")
     finally:
         for name in ("SP_TRACE_DEPTH", "SP_MAX_GNT_LAT", "SP_BUILD", "SP_RANDOM_CYCLES"):

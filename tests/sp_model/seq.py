@@ -53,6 +53,7 @@ class SeqModel:
         self.last_stage = 0         # stage at the start of the last step
         self.last_restart = False   # a consecutive stage restarted its count
         self.last_cfg = None        # the configuration the last cycle was evaluated under
+        self.last_cfg_id = None     # and its id (the shadow model's active_id)
 
     @property
     def idle(self):
@@ -99,13 +100,16 @@ class SeqModel:
             return False, (0, 0, 0), event
         return False, (s, count, timer), event
 
-    def step(self, rec, fault, cfg, eval_, sw_trig=False, arm=False, clear=False, ts=0):
-        """Evaluate one E cycle under `cfg`; return (fire, idle_next)."""
+    def step(self, rec, fault, cfg, eval_, sw_trig=False, arm=False, clear=False, ts=0,
+             cfg_id=None):
+        """Evaluate one E cycle under the one configuration `cfg` (whose id, if given, is
+        recorded); return (fire, idle_next)."""
         self.last_stage = self.stage
         fire, nxt, event = self.next_state(rec, fault, cfg, eval_, sw_trig)
         self.last_event = None if event == "restart" else event
         self.last_restart = event == "restart"
         self.last_cfg = cfg
+        self.last_cfg_id = cfg_id
         self.set_state(nxt)
         # ARM and CLEAR clear the trigger counter; a fire in the same cycle still counts
         # (an event is never lost, as for the fault counters' clear).

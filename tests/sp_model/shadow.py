@@ -44,26 +44,37 @@ class ShadowModel:
         self.reason = REASON_NONE
         self.reject_err = False
         self.land_count = 0
+        # Which configuration is active: 0 after reset, one more at every landing. The
+        # sequencer model records the id of the configuration each cycle was evaluated under.
+        self.active_id = 0
         self._next_staged = None
 
-    def stage_write(self, offset, value):
-        """A staged register write of this cycle; False (dropped) while pending or unmapped."""
+    def stage_write(self, offset, value, commit=False):
+        """A staged register write of this cycle; False (dropped) while locked or unmapped."""
         mapped, new = cfg_write(self.staged, offset, value)
         if not mapped:
             return False
-        return self.stage_cfg(new)
+        return self.stage_cfg(new, commit)
 
-    def stage_cfg(self, new_cfg):
-        """A staged write of the whole new staged copy (the shadow's stg_we_i/stg_cfg_i)."""
-        if self.pending:
+    def staged_valid(self):
+        return validate(self.staged, self.trace_depth, self.trig_stages,
+                        self.max_gnt_lat) == REASON_NONE
+
+    def stage_cfg(self, new_cfg, commit=False):
+        """A staged write of the whole new staged copy (the shadow's stg_we_i/stg_cfg_i).
+
+        Locked while a commit is pending and in the cycle of a COMMIT, whatever its outcome:
+        a valid commit is pending from its command cycle on (it may land in that cycle), so
+        the copy that lands is the copy validated (the slave never issues both in one
+        cycle)."""
+        if commit or self.pending:
             return False
         self._next_staged = new_cfg.copy()
         return True
 
     def next_active(self, idle_next, commit=False, cancel=False):
         """cfg_next: the configuration active in the next cycle (no state change)."""
-        will_pend = self.pending or (commit and validate(
-            self.staged, self.trace_depth, self.trig_stages, self.max_gnt_lat) == REASON_NONE)
+        will_pend = self.pending or (commit and self.staged_valid())
         if will_pend and idle_next and not (cancel and self.pending):
             return self.staged
         return self.active
@@ -90,6 +101,7 @@ class ShadowModel:
         if self.pending and idle_next:
             landed = True
             self.active = self.staged.copy()
+            self.active_id += 1
             self.pending = False
             self.state = COMMIT_LANDED
             # A landing in the cycle of a CLEAR still counts (an event is never lost).

@@ -37,6 +37,8 @@ shadow + sequencer commit while stage 2 is matched (lands within one cycle of th
                    rejection reason (active unchanged, staged kept); staged writes while
                    pending; cancel; trigger on the first cycle after arming; repeat 1, 2
                    and the maximum, consecutive and not; timeouts; invert; ``trig_i``;
+                   COMMIT and CANCEL in one cycle; a staged write in the COMMIT cycle;
+                   ARM, DISARM and CLEAR in a fire cycle;
                    software trigger; several fires in one arming; random configurations
                    and commits with random traffic, every fire and state against the
                    model, commit latency measured on every commit
@@ -55,7 +57,12 @@ top                register map (every register, access kinds, every slave error
                    depth across a wrap, an id reused the cycle after its response alongside
                    a trigger in the same cycle as a readout request; rejected commits leave
                    the old configuration working; AUTO_ARM capture of the first fault after
-                   reset; reset in operation
+                   reset; reset in operation; readout of every capture kind (modes 1 and 2,
+                   early trigger, fires in POST, DISARM in PRE and POST); trace reads in
+                   PRE, in POST and at the entry into DONE; each interrupt cause, with a
+                   W1C in the cycle of an event; sticky W1C; ``fault_o``; the first-fault
+                   record; the landing cycle evaluated wholly under the old settings; good
+                   command codes log nothing
 ================== ====================================================================
 
 Cover points

@@ -29,10 +29,6 @@ RO_REGISTERS = (list(range(defs.REG_MAGIC, defs.REG_PARAM_TRACE_BASE + 1))
 # Written registers that are not read-only.
 WRITABLE_REGISTERS = (defs.REG_COMMAND, defs.REG_IRQ_ENABLE, defs.REG_IRQ_PENDING,
                       defs.REG_FAULT_STICKY)
-# The register map's read-only list names 0x031-0x03D, which spans 0x035-0x037, while the map
-# table has no register there: those three words are ambiguous in the specification. This
-# model treats them as unmapped (the map table); the bench keeps them out of its stimulus.
-AMBIGUOUS_ADDRESSES = (0x035, 0x036, 0x037)
 
 
 @dataclass
@@ -248,7 +244,7 @@ class SlaveModel:
                     rsp.rdata = defs.record_words(record)[word]
             else:
                 mapped, value = self.register_value(addr, top)
-                if mapped and addr not in AMBIGUOUS_ADDRESSES:
+                if mapped:
                     rsp.rdata = value & mask(self.data_w)
                 else:
                     act.error = SERR_RD_UNMAPPED
@@ -261,8 +257,6 @@ class SlaveModel:
         # Write: posted, acts in this cycle.
         value = req.wdata & mask(32)
         kind = self.classify(addr, top.shadow.staged)
-        if addr in AMBIGUOUS_ADDRESSES:
-            kind = "unmapped"
         act.kind = "write_" + kind
         if kind == "wo":
             code = value & 0xF

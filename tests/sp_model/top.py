@@ -110,7 +110,8 @@ class SurveyProbeModel:
         stage = self.seq.stage
         log.idle_before = self.seq.idle
         fire, idle_next = self.seq.step(rec, fault, cfg, eval_, act.sw_trig, act.arm,
-                                        act.clear, self.trace.ts)
+                                        act.clear, self.trace.ts,
+                                        cfg_id=self.shadow.active_id)
         written = self.trace.step(rec, fault, fire, stage, cfg, act.arm, act.disarm)
         done = self.trace.done_event
         landed, rejected = self.shadow.step(act.commit, act.cancel, act.clear, idle_next)

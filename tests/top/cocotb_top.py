@@ -45,7 +45,8 @@ def reset_cfg_words():
     return words
 
 
-UNMAPPED_READS = [0x007, 0x00F, 0x013, 0x01F, 0x02A, 0x02F, 0x03E, 0x042, 0x0FF, 0x105,
+UNMAPPED_READS = [0x007, 0x00F, 0x013, 0x01F, 0x02A, 0x02F, 0x035, 0x036, 0x037, 0x03E,
+                  0x03F, 0x042, 0x07F, 0x080, 0x0FF, 0x105,
                   0x10F, 0x118, 0x14F, 0x150, 0x1FF, 0x205, 0x2FF, 0x300, 0x0FFF, 0x2000,
                   0xFFFF]
 RO_WRITES = [defs.REG_MAGIC, defs.REG_PARAM_TRACE_BASE, defs.REG_CAPTURE, defs.REG_COMMIT_COUNT,
@@ -334,7 +335,8 @@ async def slave_errors(dut):
         bench.fail("read of the newest valid record returned an error")
     await clear_log(bench)
     # Unmapped writes.
-    for addr in (0x007, 0x013, 0x02A, 0x042, 0x105, 0x118, 0x300, 0x2000, 0xFFFF):
+    for addr in (0x007, 0x013, 0x02A, 0x035, 0x037, 0x03F, 0x042, 0x080, 0x105, 0x118, 0x158,
+                 0x300, 0x2000, 0xFFFF):
         await expect_error(bench, addr, defs.SERR_WR_UNMAPPED, write_data=0xFFFF_FFFF)
     await clear_log(bench)
     # Read-only writes.
@@ -453,6 +455,7 @@ async def target_capture_no_loss(dut):
         bench.fail("P=0: the trigger record is not the injected fault's cycle")
     dut._log.info("capture target: %d captures checked, %d cycles", bench.captures_checked,
                   bench.cycle)
+    bench.write_figures()
 
 
 @cocotb.test()
@@ -511,6 +514,7 @@ async def target_trigger_latency(dut):
     await capture_and_check(bench)
     require_coverage("top.fault_kind_fired")
     dut._log.info("fire latencies measured: %s", sorted(set(bench.fire_latencies)))
+    bench.write_figures()
 
 
 async def hold_stage(bench, stage_index, addrs):
@@ -558,6 +562,7 @@ async def target_commit_latency(dut):
             await bench.command(defs.CMD_DISARM)
             await bench.settle()
     dut._log.info("commit latencies: %s", results)
+    bench.write_figures()
 
 
 @cocotb.test()
@@ -1011,6 +1016,7 @@ async def random_lockstep(dut):
                   {v: bench.commit_latencies.count(v) for v in set(bench.commit_latencies)},
                   {v: bench.fire_latencies.count(v) for v in set(bench.fire_latencies)},
                   len(bench.mon.injected))
+    bench.write_figures()
 
 
 @cocotb.test()
@@ -1048,3 +1054,475 @@ async def idle_without_auto_arm(dut):
     if bench.trig_pulses[:1] != [start + 2]:
         bench.fail(f"orphan after ARM in port cycle {start}: trig_o {bench.trig_pulses[:2]}")
     await capture_and_check(bench)
+
+
+# ------------------------------------------------------------------------------------ more tests
+@CoverPoint("top.trace_read_running", xf=lambda state: state, bins=[defs.CAP_PRE, defs.CAP_POST])
+def cover_trace_running(state):
+    pass
+
+
+@CoverPoint("top.irq_cause", xf=lambda cause: cause, bins=list(range(defs.NUM_IRQ)))
+def cover_irq(cause):
+    pass
+
+
+def check_qualified(bench, recs, must_hold, may_hold, what):
+    """Qualified capture modes, from the pin log: every port cycle between the oldest and the
+    newest record that must qualify is in the ring, and every record qualifies, carries a
+    fault or carries the trigger mark."""
+    if not recs:
+        bench.fail(f"{what}: no records")
+    held = {bench.port_cycle_of(rec.ts) for rec in recs}
+    first = bench.port_cycle_of(recs[0].ts)
+    last = bench.port_cycle_of(recs[-1].ts)
+    for pcyc in range(first, last + 1):
+        if must_hold(bench.pins[pcyc]) and pcyc not in held:
+            bench.fail(f"{what}: port cycle {pcyc} qualifies and is not in the ring")
+    for r, rec in enumerate(recs):
+        port = bench.pins[bench.port_cycle_of(rec.ts)]
+        if not (may_hold(port) or rec.fault or rec.trig):
+            bench.fail(f"{what}: record {r} (port cycle {bench.port_cycle_of(rec.ts)}) does "
+                       "not qualify")
+
+
+@cocotb.test()
+async def readout_bit_exact(dut):
+    """Readout of captures of every kind, every word of every valid record read over the
+    slave port and compared bit-exact with the model's ring: capture mode 1 with P = 1,
+    mode 2 with a window, an early trigger, fires in POST, DISARM in POST and in PRE."""
+    bench = await new_bench(dut, "readout_bit_exact", 81, 60000)
+    bench.mon.enabled = True
+    # (a) Mode 1 (active cycles), P = 1: the trigger record is the oldest.
+    bench.clear_logs()
+    await bench.commit(make_cfg([stage_write_to(0x0108)], pre_count=1, capture_mode=1))
+    await bench.settle()
+    await bench.arm()
+    await bench.run_until(lambda: bench.model.trace.state == defs.CAP_DONE, 4000, "DONE (a)")
+    status, records = await bench.readout()
+    recs = bench.check_capture(status, records)
+    if len(recs) != TRACE_DEPTH or status["trig"] != 1 << 31 or not recs[0].trig:
+        bench.fail(f"mode 1, P = 1: {len(recs)} records, trigger {status['trig']:#x}")
+    check_qualified(bench, recs, lambda port: port.req or port.rvalid,
+                    lambda port: port.req or port.rvalid, "mode 1")
+    # (b) Mode 2 (in-window cycles), window 0x0100..0x010C, fault trigger, P = 300.
+    bench.clear_logs()
+    cfg = make_cfg([StageCfg(fault_mask=0x3F)], pre_count=300, capture_mode=2)
+    cfg.win_lo, cfg.win_hi = 0x0100, 0x010C
+    await bench.commit(cfg)
+    await bench.settle()
+    await bench.arm()
+    await bench.run(900)
+    bench.mon.inject("ORPHAN_RSP")
+    await bench.run_until(lambda: bench.model.trace.state == defs.CAP_DONE, 6000, "DONE (b)")
+    status, records = await bench.readout()
+    recs = bench.check_capture(status, records)
+    if status["trig"] != (1 << 31) | 299 or len(recs) != TRACE_DEPTH:
+        bench.fail(f"mode 2, P = 300: {len(recs)} records, trigger {status['trig']:#x}")
+    check_qualified(bench, recs, lambda port: port.req and 0x0100 <= port.addr <= 0x010C,
+                    lambda port: (port.req and 0x0100 <= port.addr <= 0x010C) or port.rvalid,
+                    "mode 2")
+    # (c) Mode 0, early software trigger with P = 1000: the window is shorter.
+    bench.clear_logs()
+    await bench.commit(make_cfg([stage_never()], pre_count=1000))
+    await bench.settle()
+    arm = await bench.arm()
+    await bench.run(3)
+    sw = await bench.command(defs.CMD_SW_TRIGGER)
+    await bench.run_until(lambda: bench.model.trace.state == defs.CAP_DONE, 100, "DONE (c)")
+    status, records = await bench.readout()
+    recs = bench.check_capture(status, records, mode0=True)
+    before = sw.s1 - arm.s1 - 1
+    if status["trig"] != (1 << 31) | before or len(recs) != before + 1 + TRACE_DEPTH - 1000:
+        bench.fail(f"early trigger after {before} records, P = 1000: {len(recs)} records, "
+                   f"trigger {status['trig']:#x}")
+    # (d) Mode 0, trig_i stage with P = 100: many fires in POST, each marked and counted.
+    bench.clear_logs()
+    bench.mon.p_trig = 0.03
+    await bench.commit(make_cfg([StageCfg(ctrl_mask=1 << CTRL_TRIG_IN,
+                                          ctrl_value=1 << CTRL_TRIG_IN)], pre_count=100))
+    await bench.settle()
+    await bench.arm()
+    await bench.run_until(lambda: bench.model.trace.state == defs.CAP_DONE, 6000, "DONE (d)")
+    bench.mon.p_trig = 0.0
+    status, records = await bench.readout()
+    recs = bench.check_capture(status, records, mode0=True)
+    marks = sum(rec.trig for rec in recs)
+    count = await bench.read_value(defs.REG_TRIG_COUNT)
+    if marks < 10 or count != marks:
+        bench.fail(f"fires in POST: {marks} marked records, trigger count {count}")
+    # (e) Mode 0, DISARM in POST, P = 10.
+    bench.clear_logs()
+    await bench.commit(make_cfg([stage_write_to(0x0108)], pre_count=10))
+    await bench.settle()
+    await bench.arm()
+    await bench.run_until(lambda: bench.model.trace.state == defs.CAP_POST, 3000, "POST (e)")
+    await bench.run(150)
+    await bench.command(defs.CMD_DISARM)
+    status, records = await bench.readout()
+    recs = bench.check_capture(status, records, mode0=True)
+    if status["capture"] & 3 != defs.CAP_DONE or not status["trig"] >> 31:
+        bench.fail(f"DISARM in POST: status {status}")
+    # (f) Mode 0, DISARM in PRE: a window without a trigger.
+    bench.clear_logs()
+    await bench.commit(make_cfg([stage_never()], pre_count=512))
+    await bench.settle()
+    await bench.arm()
+    await bench.run(120)
+    await bench.command(defs.CMD_DISARM)
+    status, records = await bench.readout()
+    recs = bench.check_capture(status, records, mode0=True)
+    if status["trig"] != 0 or status["capture"] >> 16 & 1 or any(rec.trig for rec in recs):
+        bench.fail(f"DISARM in PRE: status {status}")
+    dut._log.info("readout: %d captures read out bit-exact", bench.captures_checked)
+
+
+@cocotb.test()
+async def trace_read_running(dut):
+    """A trace read while capture runs is refused (error response, RD_TRACE_RUNNING) in PRE
+    and in POST, for every word of a valid record; around the entry into DONE the read
+    whose S1 cycle is the last POST cycle is refused and the next one is answered."""
+    bench = await new_bench(dut, "trace_read_running", 82, 30000)
+    await bench.commit(make_cfg([stage_write_to(0x0100)], pre_count=8))
+    await bench.settle()
+    await bench.arm()
+    await bench.run(20)
+    await clear_log(bench)
+    if bench.model.trace.state != defs.CAP_PRE:
+        bench.fail("set-up: capture is not in PRE")
+    for word in range(RECORD_WORDS):
+        await expect_error(bench, TRACE_BASE + word, defs.SERR_RD_TRACE_RUNNING)
+    cover_trace_running(defs.CAP_PRE)
+    bench.mon.run_script([write_port(0x0100)])
+    await bench.run(4)
+    capture = await bench.read_value(defs.REG_CAPTURE)
+    if capture & 3 != defs.CAP_POST:
+        bench.fail(f"capture register {capture:#x} after the trigger, expected POST")
+    await clear_log(bench)
+    trig = await bench.read_value(defs.REG_TRACE_TRIG)
+    for word in range(RECORD_WORDS):
+        await expect_error(bench, TRACE_BASE + word, defs.SERR_RD_TRACE_RUNNING)
+        await expect_error(bench, TRACE_BASE + (trig & 0xFFFF) * RECORD_WORDS + word,
+                           defs.SERR_RD_TRACE_RUNNING)
+    cover_trace_running(defs.CAP_POST)
+    await bench.command(defs.CMD_DISARM)
+    await bench.settle()
+    op = await bench.read(TRACE_BASE)
+    if op.err:
+        bench.fail("trace read in DONE refused")
+    # Entry into DONE: P = TRACE_DEPTH - 6 keeps 6 records after the trigger.
+    await bench.commit(make_cfg([stage_write_to(0x0100)], pre_count=TRACE_DEPTH - 6))
+    await bench.settle()
+    await bench.arm()
+    await bench.run(30)
+    start = bench.cycle
+    bench.mon.run_script([write_port(0x0100)])
+    ops = [bench.post_read(TRACE_BASE + k % RECORD_WORDS) for k in range(12)]
+    await bench.settle()
+    # Fire in E cycle start+1, post-trigger records in start+2 .. start+7, DONE from start+8.
+    done_from = start + 8
+    for op in ops:
+        refused = op.s1 < done_from
+        if bool(op.err) != refused:
+            bench.fail(f"trace read with S1 cycle {op.s1} (DONE from {done_from}): err "
+                       f"{op.err}")
+    require_coverage("top.trace_read_running")
+
+
+@cocotb.test()
+async def interrupts(dut):
+    """Every interrupt cause on its own: its event sets its pending bit, irq_o is high only
+    while an enabled cause is pending and follows enable writes, W1C clears only the bits
+    written, an event in the cycle of its W1C keeps the bit set."""
+    bench = await new_bench(dut, "interrupts", 83, 30000)
+    await bench.command(defs.CMD_DISARM)
+    await bench.settle()
+    landed_pre = [100]
+
+    async def provoke(cause):
+        if cause == defs.IRQ_FAULT:
+            bench.mon.run_script([response_port(4, 0)])
+        elif cause == defs.IRQ_TRIGGER:
+            await bench.arm()
+            await bench.command(defs.CMD_SW_TRIGGER)
+            await bench.command(defs.CMD_DISARM)
+        elif cause == defs.IRQ_CAPTURE_DONE:
+            await bench.arm()
+            await bench.command(defs.CMD_DISARM)
+        elif cause == defs.IRQ_COMMIT_LANDED:
+            landed_pre[0] += 1
+            await bench.commit(make_cfg([stage_never()], pre_count=landed_pre[0]))
+        elif cause == defs.IRQ_COMMIT_REJECTED:
+            bad = make_cfg([stage_never()], pre_count=5)
+            bad.stage_count = 0
+            await bench.commit(bad)
+        else:
+            bench.post_read(0x0007)
+        await bench.settle(4)
+
+    async def irq_after(what, expected):
+        await bench.settle(2)
+        if int(dut.irq_o.value) != expected:
+            bench.fail(f"{what}: irq_o {int(dut.irq_o.value)}, expected {expected}")
+
+    for cause in range(defs.NUM_IRQ):
+        bit = 1 << cause
+        await bench.write(defs.REG_IRQ_ENABLE, 0)
+        await bench.write(defs.REG_IRQ_PENDING, 0x3F)
+        if await bench.read_value(defs.REG_IRQ_PENDING) != 0:
+            bench.fail("pending bits left after W1C of all")
+        await provoke(cause)
+        pending = await bench.read_value(defs.REG_IRQ_PENDING)
+        if not pending & bit:
+            bench.fail(f"cause {cause}: pending {pending:#x}, bit not set by its event")
+        await irq_after(f"cause {cause} pending, nothing enabled", 0)
+        await bench.write(defs.REG_IRQ_PENDING, 0x3F & ~bit)
+        pending = await bench.read_value(defs.REG_IRQ_PENDING)
+        if pending != bit:
+            bench.fail(f"cause {cause}: W1C of the other bits left pending {pending:#x}")
+        await bench.write(defs.REG_IRQ_ENABLE, 0x3F & ~bit)
+        await irq_after(f"cause {cause} pending, every other cause enabled", 0)
+        await bench.write(defs.REG_IRQ_ENABLE, bit)
+        await irq_after(f"cause {cause} pending and enabled", 1)
+        await bench.write(defs.REG_IRQ_PENDING, 0)
+        await irq_after(f"cause {cause}: W1C of nothing", 1)
+        await bench.write(defs.REG_IRQ_PENDING, bit)
+        await irq_after(f"cause {cause}: W1C of its bit", 0)
+        if await bench.read_value(defs.REG_IRQ_PENDING) != 0:
+            bench.fail(f"cause {cause}: pending after W1C")
+        await provoke(cause)
+        await irq_after(f"cause {cause} raised again while enabled", 1)
+        cover_irq(cause)
+    # An event in the cycle of the W1C of its bit keeps it (the fault's E cycle is the
+    # write's S1 cycle).
+    await bench.write(defs.REG_IRQ_PENDING, 0x3F)
+    await bench.write(defs.REG_IRQ_ENABLE, 1 << defs.IRQ_FAULT)
+    await provoke(defs.IRQ_FAULT)
+    op = bench.post_write(defs.REG_IRQ_PENDING, 1 << defs.IRQ_FAULT)
+    bench.mon.run_script([response_port(6, 0)])
+    await bench.settle()
+    if not bench.pins[op.accept].rvalid:
+        bench.fail("set-up: the W1C and the fault are not in the same cycle")
+    pending = await bench.read_value(defs.REG_IRQ_PENDING)
+    if pending != 1 << defs.IRQ_FAULT:
+        bench.fail(f"FAULT event in the cycle of its W1C: pending {pending:#x}")
+    await irq_after("FAULT kept by an event in the W1C cycle", 1)
+    require_coverage("top.irq_cause")
+
+
+@cocotb.test()
+async def sticky_w1c(dut):
+    """Fault sticky bits: every kind sets its bit; W1C clears exactly the bits written (one,
+    several, none, reserved bits only); a fault in the cycle of its W1C keeps the bit; a
+    fault the cycle before it is cleared; the counters are not touched."""
+    bench = await new_bench(dut, "sticky_w1c", 84, 40000)
+    await bench.command(defs.CMD_DISARM)
+    bench.mon.enabled = True
+    for kind in FAULT_KINDS:
+        bench.mon.inject(kind)
+    await bench.run_until(lambda: not bench.mon.pending, 8000, "fault injections")
+    await quiesce(bench)
+    expected = 0x3F
+    sticky = await bench.read_value(defs.REG_FAULT_STICKY)
+    if sticky != expected:
+        bench.fail(f"sticky {sticky:#x} after one fault of each kind, expected 0x3f")
+    counts = [await bench.read_value(defs.REG_FAULT_COUNT0 + k) for k in range(6)]
+    for value in (0, 0xFFFF_FFC0, 1 << 3, 1 << 0, 1 << 5, 0x12):
+        await bench.write(defs.REG_FAULT_STICKY, value)
+        expected &= ~value & 0x3F
+        sticky = await bench.read_value(defs.REG_FAULT_STICKY)
+        if sticky != expected:
+            bench.fail(f"W1C of {value:#x}: sticky {sticky:#x}, expected {expected:#x}")
+    if expected != 1 << defs.ID_REUSE:
+        bench.fail("set-up: W1C sequence")
+    after = [await bench.read_value(defs.REG_FAULT_COUNT0 + k) for k in range(6)]
+    if after != counts:
+        bench.fail(f"W1C changed the fault counters: {counts} -> {after}")
+    # A fault in the S1 cycle of the W1C of its bit: the bit stays set.
+    op = bench.post_write(defs.REG_FAULT_STICKY, 1 << defs.ID_REUSE | 1 << defs.ORPHAN_RSP)
+    bench.mon.run_script([response_port(3, 0)])
+    await bench.settle()
+    if not bench.pins[op.accept].rvalid:
+        bench.fail("set-up: the W1C and the fault are not in the same cycle")
+    sticky = await bench.read_value(defs.REG_FAULT_STICKY)
+    if sticky != 1 << defs.ORPHAN_RSP:
+        bench.fail(f"ORPHAN_RSP in the cycle of its W1C: sticky {sticky:#x}, expected 0x2")
+    # A fault one cycle before the W1C's S1 cycle: cleared.
+    bench.mon.run_script([response_port(3, 0)])
+    await bench.run(1)
+    bench.post_write(defs.REG_FAULT_STICKY, 1 << defs.ORPHAN_RSP)
+    await bench.settle()
+    sticky = await bench.read_value(defs.REG_FAULT_STICKY)
+    if sticky != 0:
+        bench.fail(f"ORPHAN_RSP the cycle before its W1C: sticky {sticky:#x}, expected 0")
+    count = await bench.read_value(defs.REG_FAULT_COUNT0 + defs.ORPHAN_RSP)
+    if count != counts[defs.ORPHAN_RSP] + 2:
+        bench.fail(f"ORPHAN_RSP counter {count}, expected {counts[defs.ORPHAN_RSP] + 2}")
+
+
+@cocotb.test()
+async def fault_pin(dut):
+    """fault_o: low after reset; high from the second cycle after an enabled fault; low while
+    the fault's enable is cleared (the sticky bit stays), high again when it is re-enabled;
+    low after W1C and after CLEAR; a disabled checker sets nothing."""
+    bench = await new_bench(dut, "fault_pin", 85, 20000)
+    await bench.command(defs.CMD_DISARM)
+    await bench.settle(4)
+    if int(dut.fault_o.value) != 0:
+        bench.fail("fault_o high with no fault")
+    event = bench.cycle
+    bench.mon.run_script([response_port(1, 0)])
+    await bench.run(4)
+    if bench.output_at(event + 1, 1) != 0 or bench.output_at(event + 2, 1) != 1:
+        bench.fail(f"orphan in port cycle {event}: fault_o {bench.output_at(event + 1, 1)} in "
+                   f"{event + 1}, {bench.output_at(event + 2, 1)} in {event + 2}, expected 0, 1")
+    no_orphan = make_cfg([stage_never()])
+    no_orphan.fault_en = 0x3F & ~(1 << defs.ORPHAN_RSP)
+    await bench.commit(no_orphan)
+    await bench.settle(4)
+    if int(dut.fault_o.value) != 0:
+        bench.fail("fault_o high with the only sticky fault disabled")
+    if await bench.read_value(defs.REG_FAULT_STICKY) != 1 << defs.ORPHAN_RSP:
+        bench.fail("disabling a fault changed its sticky bit")
+    count = await bench.read_value(defs.REG_FAULT_COUNT0 + defs.ORPHAN_RSP)
+    bench.mon.run_script([response_port(2, 0)])
+    await bench.settle()
+    if await bench.read_value(defs.REG_FAULT_COUNT0 + defs.ORPHAN_RSP) != count:
+        bench.fail("a disabled checker counted")
+    await bench.write(defs.REG_FAULT_STICKY, 1 << defs.ORPHAN_RSP)
+    if await bench.read_value(defs.REG_FAULT_STICKY) != 0:
+        bench.fail("W1C of ORPHAN_RSP did not clear it")
+    bench.mon.run_script([response_port(2, 0)])
+    await bench.settle(4)
+    if await bench.read_value(defs.REG_FAULT_STICKY) != 0 or int(dut.fault_o.value):
+        bench.fail("a disabled checker set its sticky bit or fault_o")
+    await bench.commit(make_cfg([stage_never()]))
+    bench.mon.run_script([response_port(2, 0)])
+    await bench.settle(4)
+    if int(dut.fault_o.value) != 1:
+        bench.fail("fault_o low after a re-enabled fault")
+    await bench.write(defs.REG_FAULT_STICKY, 1 << defs.ORPHAN_RSP)
+    await bench.settle(4)
+    if int(dut.fault_o.value) != 0:
+        bench.fail("fault_o high after W1C of the only sticky bit")
+    bench.mon.run_script([response_port(2, 0)])
+    await bench.settle(4)
+    if int(dut.fault_o.value) != 1:
+        bench.fail("fault_o low after a fault")
+    await bench.command(defs.CMD_CLEAR)
+    await bench.settle(4)
+    if int(dut.fault_o.value) != 0:
+        bench.fail("fault_o high after CLEAR")
+
+
+@cocotb.test()
+async def first_fault_record(dut):
+    """First-fault record: the fault vector, timestamp, request id, response id and address
+    of the first faulting cycle; a later fault leaves it; a CLEAR in the cycle of a fault
+    makes that fault the new first."""
+    bench = await new_bench(dut, "first_fault_record", 86, 20000)
+    await bench.command(defs.CMD_DISARM)
+    await clear_log(bench)
+    if await bench.read_value(defs.REG_FF_INFO) != 0:
+        bench.fail("first-fault record valid after CLEAR")
+
+    async def expect_first(port_cycle, fault, req_id, rsp_id, addr, what):
+        want = {defs.REG_FF_INFO: fault | 1 << 31,
+                defs.REG_FF_TS: bench.ts_of_port_cycle(port_cycle),
+                defs.REG_FF_ID: req_id | rsp_id << 8, defs.REG_FF_ADDR: addr}
+        for reg, value in want.items():
+            got = await bench.read_value(reg)
+            if got != value:
+                bench.fail(f"{what}: register {reg:#x} {got:#x}, expected {value:#x}")
+
+    event = bench.cycle
+    bench.mon.run_script([PortCycle(req=1, we=1, addr=0x1234, wdata=0xCAFE, id=2, gnt=1,
+                                    rvalid=1, rsp_id=5, rdata=0)])
+    await bench.run(3)
+    bench.mon.run_script([PortCycle(req=1, we=1, addr=0x0777, id=6, gnt=1, rvalid=1, rsp_id=1)])
+    await bench.settle()
+    await expect_first(event, 1 << defs.ORPHAN_RSP, 2, 5, 0x1234, "first of two faults")
+    # CLEAR acting in the E cycle of a fault: that fault is the new first.
+    op = bench.post_write(defs.REG_COMMAND, defs.CMD_CLEAR)
+    bench.mon.run_script([PortCycle(req=1, we=1, addr=0x0ABC, id=7, gnt=1, rvalid=1, rsp_id=3)])
+    await bench.settle()
+    if bench.pins[op.accept].addr != 0x0ABC:
+        bench.fail("set-up: the CLEAR and the fault are not in the same cycle")
+    await expect_first(op.accept, 1 << defs.ORPHAN_RSP, 7, 3, 0x0ABC, "fault in the CLEAR cycle")
+
+
+@cocotb.test()
+async def commit_landing_cycle(dut):
+    """No mix at a landing: the cycle in which a commit lands is evaluated wholly under the
+    old configuration (window bit, comparators, record) and the next one wholly under the new,
+    with writes to one address on the port in every cycle around the landing."""
+    bench = await new_bench(dut, "commit_landing_cycle", 87, 20000)
+    # Stage 0 fires on an in-window write to 0x0100 under the old configuration only.
+    old = make_cfg([StageCfg(ctrl_mask=HS_MASK | 1 << CTRL_WIN,
+                             ctrl_value=HS_WRITE | 1 << CTRL_WIN, addr_mask=0xFFFF,
+                             addr_value=0x0104)], pre_count=512)
+    await bench.commit(old)
+    await bench.settle()
+    await bench.arm()
+    await bench.settle()
+    new = make_cfg([stage_never()], pre_count=TRACE_DEPTH - 1)
+    new.win_lo, new.win_hi = 0x0200, 0x0200
+    await bench.write_staged(new)
+    await bench.settle()
+    op = bench.post_write(defs.REG_COMMAND, defs.CMD_COMMIT)
+    bench.mon.run_script([write_port(0x0100)] * 6)
+    await bench.settle(4)
+    landing = op.s1
+    if not bench.model.last.eval_ or bench.model.shadow.state != defs.COMMIT_LANDED:
+        bench.fail("set-up: the commit did not land while armed")
+    await bench.command(defs.CMD_DISARM)
+    status, records = await bench.readout()
+    recs = bench.check_capture(status, records, mode0=True)
+    by_port = {bench.port_cycle_of(rec.ts): rec for rec in recs}
+    # Port cycle op.accept is evaluated in the landing cycle (old window: in), the next one
+    # in the first cycle under the new configuration (window 0x0200 only: out).
+    for pcyc, want in ((op.accept, 1), (op.accept + 1, 0), (op.accept + 2, 0)):
+        rec = by_port[pcyc]
+        if rec.win != want or rec.addr != 0x0100 or not rec.req:
+            bench.fail(f"landing in E cycle {landing}: record of port cycle {pcyc} win "
+                       f"{rec.win}, expected {want}")
+    # A landing cycle that fires under the old settings: the fire counts, the next cycle is
+    # evaluated under the new configuration and does not fire.
+    await bench.commit(old)
+    await bench.settle()
+    await bench.arm()
+    await bench.settle()
+    await bench.write_staged(new)
+    await bench.settle()
+    start = len(bench.trig_pulses)
+    op = bench.post_write(defs.REG_COMMAND, defs.CMD_COMMIT)
+    bench.mon.run_script([write_port(0x0104)] * 4)
+    await bench.settle(4)
+    pulses = bench.trig_pulses[start:]
+    if pulses != [op.s1 + 1]:
+        bench.fail(f"write to 0x0104 in every cycle, commit landing in {op.s1}: trig_o "
+                   f"{pulses}, expected only [{op.s1 + 1}] (the landing cycle's fire)")
+
+
+@cocotb.test()
+async def good_commands_no_error(dut):
+    """A command with a good code never logs an error nor raises SLAVE_ERROR, also when it
+    changes nothing: each of the six codes, with reserved bits set above the code, in the
+    states where it acts and where it does nothing."""
+    bench = await new_bench(dut, "good_commands_no_error", 88, 20000)
+    await bench.write(defs.REG_IRQ_ENABLE, 1 << defs.IRQ_SLAVE_ERROR)
+    sequence = [defs.CMD_CLEAR, defs.CMD_CANCEL, defs.CMD_DISARM, defs.CMD_DISARM,
+                defs.CMD_SW_TRIGGER, defs.CMD_COMMIT, defs.CMD_COMMIT, defs.CMD_ARM,
+                defs.CMD_SW_TRIGGER, defs.CMD_ARM, defs.CMD_CANCEL, defs.CMD_DISARM,
+                defs.CMD_CLEAR, defs.CMD_CLEAR]
+    for step, code in enumerate(sequence):
+        await bench.write(defs.REG_IRQ_PENDING, 0x3F)
+        await bench.settle()
+        value = code | (0xFFFF_FFF0 if step % 2 else 0)
+        await bench.write(defs.REG_COMMAND, value)
+        await bench.settle(3)
+        pending = await bench.read_value(defs.REG_IRQ_PENDING)
+        info = await bench.read_value(defs.REG_SERR_INFO)
+        if pending >> defs.IRQ_SLAVE_ERROR & 1 or info != 0 or int(dut.irq_o.value):
+            bench.fail(f"command {value:#x} (step {step}): pending {pending:#x}, error log "
+                       f"{info:#x}, irq_o {int(dut.irq_o.value)}; a good code logs nothing")

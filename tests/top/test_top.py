@@ -1,11 +1,43 @@
 """pytest entry of the survey_probe top-level bench (one simulator run per case, fixed seeds)."""
 
-from sp_runner import run_bench
+import json
+import os
+
+from sp_runner import BUILD, run_bench
 
 
 def _run(testcase, seed, parameters=None, build_name="top"):
     run_bench("top", "survey_probe", "cocotb_top", parameters=parameters, seed=seed,
               testcase=testcase, build_name=build_name)
+
+
+def _run_with_figures(testcase, seed, capsys, targets):
+    """Run a case that measures targets, then print its figures for `targets` (some of
+    "capture", "trigger", "commit"). A run that writes no figures fails: a measurement that
+    cannot run is a failure."""
+    path = BUILD / "top" / f"figures_{testcase}.json"
+    path.unlink(missing_ok=True)
+    os.environ["SP_TOP_FIGURES"] = str(path)
+    try:
+        _run(testcase, seed)
+    finally:
+        del os.environ["SP_TOP_FIGURES"]
+    assert path.exists(), f"{testcase} wrote no target figures"
+    fig = json.loads(path.read_text())
+    parts = []
+    if "capture" in targets:
+        parts.append(f"capture {fig['captured']} of {fig['capture_cycles']} evaluated cycles "
+                     f"in the ring, {fig['lost']} lost ({fig['captures_mode0']} mode-0 "
+                     "captures)")
+    if "trigger" in targets:
+        parts.append(f"trigger latency max {fig['max_fire_latency']} cycles over "
+                     f"{fig['fires']} fires (target 2)")
+    if "commit" in targets:
+        parts.append(f"commit latency max {fig['max_commit_latency']} cycles over "
+                     f"{fig['commits']} commits (target 1)")
+    with capsys.disabled():
+        print(f"\n[make test] top bench, {testcase}: " + "; ".join(parts))
+    return fig
 
 
 def test_reset_values():
@@ -25,16 +57,20 @@ def test_slave_errors():
     _run("slave_errors", 3)
 
 
-def test_target_capture_no_loss():
-    _run("target_capture_no_loss", 4)
+def test_target_capture_no_loss(capsys):
+    fig = _run_with_figures("target_capture_no_loss", 4, capsys, ("capture", "trigger"))
+    assert fig["capture_cycles"] >= 3 * 1024 and fig["lost"] == 0
+    assert fig["captured"] == fig["capture_cycles"]
 
 
-def test_target_trigger_latency():
-    _run("target_trigger_latency", 5)
+def test_target_trigger_latency(capsys):
+    fig = _run_with_figures("target_trigger_latency", 5, capsys, ("trigger",))
+    assert fig["fires"] >= 8 and fig["max_fire_latency"] <= 2
 
 
-def test_target_commit_latency():
-    _run("target_commit_latency", 6)
+def test_target_commit_latency(capsys):
+    fig = _run_with_figures("target_commit_latency", 6, capsys, ("commit",))
+    assert fig["commits"] >= 8 and fig["max_commit_latency"] <= 1
 
 
 def test_corner_commit_stage2():
@@ -65,8 +101,11 @@ def test_reset_in_operation():
     _run("reset_in_operation", 13)
 
 
-def test_random_lockstep():
-    _run("random_lockstep", 14)
+def test_random_lockstep(capsys):
+    fig = _run_with_figures("random_lockstep", 14, capsys,
+                            ("capture", "trigger", "commit"))
+    assert fig["lost"] == 0 and fig["captured"] == fig["capture_cycles"] > 0
+    assert fig["max_fire_latency"] <= 2 and fig["max_commit_latency"] <= 1
 
 
 def test_watchdog():
@@ -75,3 +114,35 @@ def test_watchdog():
 
 def test_idle_without_auto_arm():
     _run("idle_without_auto_arm", 16, parameters={"AUTO_ARM": 0}, build_name="top_noarm")
+
+
+def test_readout_bit_exact():
+    _run("readout_bit_exact", 17)
+
+
+def test_trace_read_running():
+    _run("trace_read_running", 18)
+
+
+def test_interrupts():
+    _run("interrupts", 19)
+
+
+def test_sticky_w1c():
+    _run("sticky_w1c", 20)
+
+
+def test_fault_pin():
+    _run("fault_pin", 21)
+
+
+def test_first_fault_record():
+    _run("first_fault_record", 22)
+
+
+def test_commit_landing_cycle():
+    _run("commit_landing_cycle", 23)
+
+
+def test_good_commands_no_error():
+    _run("good_commands_no_error", 24)

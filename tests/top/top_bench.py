@@ -5,6 +5,8 @@ them against the model, lets the agents choose the pins of the cycle, drives the
 the model. Tests run the bench cycle by cycle through run() and run_until().
 """
 
+import json
+import os
 import random
 from collections import deque
 
@@ -80,11 +82,20 @@ class TopBench:
         self.checks = 0
         self.pins = {}                 # cycle -> PortCycle, since the last clear_logs()
         self.trig_pulses = []          # cycles with trig_o high
+        self.out_log = deque(maxlen=256)   # (cycle, outputs sampled in that cycle)
         self.model_logs = deque(maxlen=4096)   # (cycle, CycleLog)
         self.arm_cycles = []
         self.commit_latencies = []
         self.fire_latencies = []
         self.captures_checked = 0
+        # E cycles evaluated (eval high, per the model) since the last ARM or reset release,
+        # and the last of them: the no-loss check of capture mode 0 needs both.
+        self.eval_count = 0
+        self.last_eval_cycle = None
+        # Target figures, accumulated over the test and written by write_figures().
+        self.figures = dict(capture_cycles=0, captured=0, lost=0, captures_mode0=0,
+                            fires=0, max_fire_latency=None, commits=0,
+                            max_commit_latency=None)
         self.hooks = []
         self._fe = FallingEdge(dut.clk_i)
         self.h_mon_req = dut.mon_req_i
@@ -138,6 +149,17 @@ class TopBench:
         return (int(self.h_trig_o.value), int(self.h_fault_o.value), int(self.h_irq_o.value),
                 int(self.h_gnt_o.value)) + rsp
 
+    def output_at(self, cycle, index):
+        """Output `index` (see OUT_NAMES) as sampled in `cycle` (within the last 256)."""
+        for seen, got in self.out_log:
+            if seen == cycle:
+                return got[index]
+        self.fail(f"no output sample kept for cycle {cycle}")
+
+    def ts_of_port_cycle(self, port_cycle):
+        """Timestamp of the E cycle that evaluates port cycle `port_cycle`."""
+        return port_cycle + 1 - self.release_cycle
+
     def fail(self, message):
         raise MismatchError(f"{self.name}: cycle {self.cycle}: {message}")
 
@@ -160,6 +182,7 @@ class TopBench:
                           + self.describe_state())
         if got[0]:
             self.trig_pulses.append(cycle)
+        self.out_log.append((cycle, got))
         self.master.observe(cycle, got[4], got[5], got[6], got[7])
         if self.master.errors:
             self.fail("slave master: " + "; ".join(self.master.errors))
@@ -177,14 +200,21 @@ class TopBench:
             self.model_logs.append((cycle, log))
             if log.slave_kind == "cmd_%d" % defs.CMD_ARM:
                 self.arm_cycles.append(cycle)
+                self.eval_count = 0
+                self.last_eval_cycle = None
             if self.release_cycle is None:
                 self.release_cycle = cycle
                 if self.auto_arm:
                     self.arm_cycles.append(cycle - 1)
+            if log.eval_:
+                self.eval_count += 1
+                self.last_eval_cycle = cycle
         else:
             self.model.hold_reset(port)
             self.master.drop_inflight()
             self.release_cycle = None
+            self.eval_count = 0
+            self.last_eval_cycle = None
         for hook in self.hooks:
             hook(cycle)
         self.cycle = cycle + 1
@@ -332,11 +362,27 @@ class TopBench:
             if pcyc < arm:
                 self.fail(f"record {r} holds port cycle {pcyc}, before the ARM cycle {arm}")
         if mode0:
-            for r in range(1, len(recs)):
-                if recs[r].ts != recs[r - 1].ts + 1:
-                    self.fail(f"capture mode 0: record {r} ts {recs[r].ts} follows ts "
-                              f"{recs[r - 1].ts}: {recs[r].ts - recs[r - 1].ts - 1} cycles "
-                              "lost")
+            # Every evaluated cycle is written: the ring holds the last min(n, TRACE_DEPTH)
+            # of the n E cycles evaluated since ARM, contiguous, the newest being the last.
+            expected = min(self.eval_count, TRACE_DEPTH)
+            contiguous = 0
+            if recs and self.last_eval_cycle is not None and \
+                    self.port_cycle_of(recs[-1].ts) == self.last_eval_cycle - 1:
+                contiguous = 1
+                for r in range(len(recs) - 1, 0, -1):
+                    if recs[r].ts != recs[r - 1].ts + 1:
+                        break
+                    contiguous += 1
+            self.figures["capture_cycles"] += expected
+            self.figures["captured"] += min(contiguous, expected)
+            self.figures["lost"] += expected - min(contiguous, expected)
+            self.figures["captures_mode0"] += 1
+            if len(recs) != expected or contiguous != expected:
+                self.fail(f"capture mode 0: {self.eval_count} cycles evaluated since ARM, "
+                          f"{expected} expected in the ring, {len(recs)} read, the newest "
+                          f"{contiguous} of them contiguous up to the last evaluated cycle "
+                          f"{self.last_eval_cycle}: {expected - min(contiguous, expected)} "
+                          "cycles lost")
         marked = [self.port_cycle_of(rec.ts) for rec in recs if rec.trig]
         pulses = [c for c in self.trig_pulses if c > arm + 1]
         if len(marked) != len(pulses):
@@ -346,11 +392,26 @@ class TopBench:
         for pulse, pcyc in zip(pulses, marked):
             latency = pulse - pcyc
             self.fire_latencies.append(latency)
+            self._note_max("fires", "max_fire_latency", latency)
             if not 0 < latency <= 2:
                 self.fail(f"trig_o in cycle {pulse} for the event of port cycle {pcyc}: "
                           f"{latency} cycles, the target is within 2")
         self.captures_checked += 1
         return recs
+
+    def _note_max(self, count_key, max_key, value):
+        self.figures[count_key] += 1
+        if self.figures[max_key] is None or value > self.figures[max_key]:
+            self.figures[max_key] = value
+
+    def write_figures(self):
+        """Write the target figures for the pytest entry, which prints them (the file name
+        comes from SP_TOP_FIGURES; without it the figures are only logged)."""
+        self.dut._log.info("target figures: %s", self.figures)
+        path = os.environ.get("SP_TOP_FIGURES")
+        if path:
+            with open(path, "w") as handle:
+                json.dump(self.figures, handle)
 
     def clear_logs(self):
         """Forget the pin and trig_o logs before cycle now-8 (long runs)."""
@@ -418,6 +479,7 @@ class TopBench:
             self.fail("no stage-0 cycle found after the commit")
         latency = first_new - stage0
         self.commit_latencies.append(latency)
+        self._note_max("commits", "max_commit_latency", latency)
         if not 0 <= latency <= 1:
             self.fail(f"commit acting in cycle {command_cycle}: sequencer's next stage-0 "
                       f"cycle {stage0}, first cycle under the new configuration "

@@ -157,7 +157,8 @@ Status kept by the bank
   of ``REG_FAULT_STICKY`` or by the CLEAR command. A fault in the same cycle as the clear
   sets the bit again (the event is never lost).
 * **Event counters**, one per fault, 16 bits, saturating at 0xFFFF, counting cycles in which
-  the enabled fault is raised; cleared by CLEAR.
+  the enabled fault is raised; cleared by CLEAR. A fault in the same cycle as a CLEAR
+  counts after the clear: the counter restarts at 1.
 * **First-fault record**: valid, the fault vector, the timestamp, the tapped request id, the
   tapped response id and the tapped address of the first cycle with any enabled fault since
   reset or the last CLEAR. A CLEAR in the same cycle as a fault keeps that fault's cycle as

@@ -68,7 +68,9 @@ top                register map (every register, access kinds, every slave error
 Cover points
 ------------
 
-* every fault kind raised, alone and with another in the same cycle;
+* every fault kind raised, alone and with another in the same cycle (OUTSTANDING_OVF alone
+  needs OUTSTANDING < 2**ID_W, ID_REUSE alone needs OUTSTANDING >= 2: builds without them
+  exclude those bins);
 * a write-history hit at every age 0 .. WR_TRACK-1, and a miss;
 * an id reused in the response's cycle and in the cycle after;
 * every sequencer stage reached; fire by the last stage, by software, on the first armed

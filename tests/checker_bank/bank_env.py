@@ -12,13 +12,9 @@ from cocotb_coverage.coverage import CoverPoint, coverage_db
 
 from sp_model.checkers import CheckerBankModel, FirstFault
 from sp_model.config import Config, pack_cfg
-from sp_model.defs import (ADDR_W, EVT_W, FAULT_NAMES, ID_W, MAX_GNT_LAT, NUM_FAULTS,
-                           TS_MASK, TS_W, PortCycle, TapRecord, mask, pack_tap)
-
-try:
-    from sp_model.tap import TapModel
-except ImportError:  # the window bits are then computed here, from the specification
-    TapModel = None
+from sp_model.defs import (ADDR_W, EVT_W, FAULT_NAMES, ID_REUSE, ID_W, NUM_FAULTS,
+                           OUTSTANDING_OVF, TS_MASK, TS_W, PortCycle, mask, pack_tap)
+from sp_model.tap import TapModel
 
 CLK_PERIOD_NS = 10
 FIRST_W = 1 + NUM_FAULTS + TS_W + 2 * ID_W + ADDR_W
@@ -26,9 +22,10 @@ STATUS_W = NUM_FAULTS + NUM_FAULTS * EVT_W + FIRST_W
 
 
 def bench_params():
-    """Parameters of the build under test (the pytest side exports them)."""
-    return (int(os.environ.get("SP_BANK_OUTSTANDING", "8")),
-            int(os.environ.get("SP_BANK_WR_TRACK", "8")))
+    """OUTSTANDING, WR_TRACK, MAX_GNT_LAT of the build under test (the pytest side exports
+    them; a missing one is an error, not a default)."""
+    return tuple(int(os.environ[f"SP_BANK_{name}"])
+                 for name in ("OUTSTANDING", "WR_TRACK", "MAX_GNT_LAT"))
 
 
 def unpack_status(word):
@@ -53,10 +50,10 @@ def fault_names(vector):
 
 
 # ------------------------------------------------------------------------------------------------
-# Cover points (sampled from the model, so they say what the traffic exercised)
+# Cover points of the random traffic (sampled from the model, so they say what the traffic
+# exercised; the directed cases do not count towards them)
 # ------------------------------------------------------------------------------------------------
-_, _WR_TRACK = bench_params()
-_OUTSTANDING, _ = bench_params()
+_OUTSTANDING, _WR_TRACK, _ = bench_params()
 
 
 @CoverPoint("bank.fault.kind", xf=lambda kind, alone: (kind, alone),
@@ -80,17 +77,28 @@ def sample_response(outcome):
     pass
 
 
+def unreachable_bins():
+    """Fault bins the specification rules out for this build's parameters."""
+    bins = set()
+    if _OUTSTANDING >= (1 << ID_W):
+        # A full table holds every id, so a read granted then always reuses one.
+        bins.add(("bank.fault.kind", (OUTSTANDING_OVF, True)))
+    if _OUTSTANDING == 1:
+        # The reused entry is the only one and it stays: a reuse always fills the table.
+        bins.add(("bank.fault.kind", (ID_REUSE, True)))
+    return bins
+
+
 def cover_goals():
-    """Bins that must be hit by a full run of this build (every other bin is reachable)."""
+    """Bins not hit by the random runs of this build (every bin is a goal unless the
+    specification makes it unreachable at these parameters)."""
     missing = []
+    skip = unreachable_bins()
     for name in ("bank.fault.kind", "bank.history.hit_age", "bank.reuse.when",
                  "bank.order.response"):
         item = coverage_db[name]
         for bin_key, hits in item.detailed_coverage.items():
-            if name == "bank.fault.kind" and bin_key == (5, True) and \
-                    _OUTSTANDING >= (1 << ID_W):
-                continue  # overflow alone needs OUTSTANDING < 2**ID_W (it comes with reuse)
-            if hits == 0:
+            if hits == 0 and (name, bin_key) not in skip:
                 missing.append(f"{name}:{bin_key}")
     return missing
 
@@ -106,12 +114,11 @@ class BankEnv:
         self.dut = dut
         self.name = name
         self.log = dut._log
-        self.outstanding, self.wr_track = bench_params()
+        self.outstanding, self.wr_track, self.max_gnt_lat = bench_params()
         self.model = CheckerBankModel(outstanding=self.outstanding, wr_track=self.wr_track,
-                                      max_gnt_lat=MAX_GNT_LAT)
-        self.tap = TapModel() if TapModel is not None else None
-        self.win_bits = [0] * (1 << ID_W)
-        self.cfg = Config.default()
+                                      max_gnt_lat=self.max_gnt_lat)
+        self.tap = TapModel()
+        self.cfg = self.reset_cfg()
         self.next_cfg = None
         self._packed = pack_cfg(self.cfg)
         self.cycle_budget = cycle_budget
@@ -121,6 +128,11 @@ class BankEnv:
         self.max_errors = max_errors
         self.in_reset = False
         self.raised = [0] * NUM_FAULTS
+        self.cover = False  # random runs sample the cover points
+
+    def reset_cfg(self):
+        """The reset value of the configuration copies for this build."""
+        return Config.default(max_gnt_lat=self.max_gnt_lat)
 
     # --------------------------------------------------------------------------------------
     async def start(self, ts=0):
@@ -156,9 +168,7 @@ class BankEnv:
 
     def reset_model(self):
         self.model.reset()
-        if self.tap is not None:
-            self.tap.reset()
-        self.win_bits = [0] * (1 << ID_W)
+        self.tap.reset()
 
     def check_reset_status(self, where):
         sticky, counts, first = unpack_status(self.dut.status_o.value.to_unsigned())
@@ -174,7 +184,7 @@ class BankEnv:
         dut.rst_ni.value = 0
         await Timer(1, "ns")
         self.check_reset_status(f"reset asserted after cycle {self.cycle_count}")
-        self.cfg = Config.default()
+        self.cfg = self.reset_cfg()
         self.next_cfg = None
         self._packed = pack_cfg(self.cfg)
         self.drive_idle()
@@ -196,20 +206,9 @@ class BankEnv:
         self.next_cfg = cfg.copy()
 
     def make_record(self, port):
-        """Tap record of this E cycle from a port cycle, window bits by the active config."""
-        if self.tap is not None:
-            return self.tap.step(port, self.cfg)
-        cfg = self.cfg
-        win_req = 1 if cfg.win_lo <= port.addr <= cfg.win_hi else 0
-        win_rsp = self.win_bits[port.rsp_id]
-        rec = TapRecord(req=port.req, we=port.we, gnt=port.gnt, rvalid=port.rvalid,
-                        addr=port.addr, wdata=port.wdata, id=port.id, rdata=port.rdata,
-                        rsp_id=port.rsp_id, ext_trig=port.trig_in, win_req=win_req,
-                        win_rsp=win_rsp,
-                        win=1 if (port.req and win_req) or (port.rvalid and win_rsp) else 0)
-        if port.req and port.gnt and not port.we:
-            self.win_bits[port.id] = win_req
-        return rec
+        """Tap record of this E cycle from a port cycle (the tap model sets the window bits
+        from the active configuration)."""
+        return self.tap.step(port, self.cfg)
 
     def error(self, text):
         msg = f"[{self.name}] cycle {self.cycle_count}: {text}"
@@ -259,7 +258,8 @@ class BankEnv:
             self.error(f"fault_o expected {expected:#04x} ({fault_names(expected)}) got "
                        f"{got_fault:#04x} ({fault_names(got_fault)}); raw model "
                        f"{model.raw:#04x}; tap {rec}")
-        self.sample_cover(expected)
+        if self.cover:
+            self.sample_cover(expected)
 
         await RisingEdge(dut.clk_i)
         self.cycle_count += 1
@@ -293,6 +293,32 @@ class BankEnv:
     async def idle(self, cycles):
         for _ in range(cycles):
             await self.cycle()
+
+    async def hold(self, port, cycles):
+        """One port value for 1 + `cycles` E cycles. The first cycle is compared as usual; the
+        design then runs `cycles` cycles without Python in the loop while the model steps the
+        same cycles, and the next cycle() compares the status that results."""
+        rec = self.make_record(port)
+        await self.cycle(rec=rec)
+        if self.cycle_count + cycles > self.cycle_budget:
+            raise BankMismatch(f"[{self.name}] watchdog: cycle budget {self.cycle_budget} "
+                               f"exhausted")
+        dut = self.dut
+        dut.tap_i.value = pack_tap(rec)
+        dut.ts_i.value = self.ts
+        dut.clear_i.value = 0
+        dut.sticky_clr_i.value = 0
+        first = self.model.first.copy()
+        for _ in range(cycles):
+            self.model.step(rec, self.cfg, self.ts)
+            self.ts = (self.ts + 1) & TS_MASK
+        # The timestamp input is held during these cycles, so none of them may be the first
+        # fault: the first-fault record must be set before (by the compared first cycle).
+        if self.model.first != first:
+            raise BankMismatch(f"[{self.name}] hold: the first fault fell in the held cycles")
+        await Timer(cycles * CLK_PERIOD_NS - 1, "ns")
+        await RisingEdge(dut.clk_i)
+        self.cycle_count += cycles
 
     def finish(self):
         if self.errors:

@@ -55,14 +55,15 @@ class ReqStableModel:
 
 
 class GntLatModel:
-    """GNT_TIMEOUT: raised once per request, in the ungranted cycle where the wait count W
-    reaches L.
+    """GNT_TIMEOUT: raised once per wait, in the ungranted cycle where the wait count W
+    reaches the limit L of that cycle's configuration.
 
-    W counts consecutive ungranted cycles with req high, this one included; it saturates at
-    max_gnt_lat + 1 (above every legal limit). Comparing W with the limit of the active
-    configuration equals the specification's flag precomputed from cfg_next whenever cfg_next
-    of a cycle is the configuration of the next cycle. "Once per request" also holds when a
-    commit raises L above W after the fault: the request does not fault again.
+    W counts consecutive cycles with req high and gnt low, this one included; it restarts in a
+    cycle without req and after a grant, and stops counting above every legal limit. The
+    specification's flag is computed a cycle early from cfg_next, which is the configuration of
+    the next cycle, so comparing W with the limit of the cycle's own configuration is the same
+    rule stated without the pipelining. "Once": a wait that has faulted does not fault again,
+    even when a later commit raises L above W (the specification's "once" read literally).
     """
 
     def __init__(self, max_gnt_lat=MAX_GNT_LAT):
@@ -113,8 +114,9 @@ class OrderModel:
                 return age, hist_data
         return -1, None
 
-    def step(self, rec, raw_win_only, win_req):
-        """Return (orphan, reuse, ovf, mismatch) of this cycle and update the state."""
+    def step(self, rec, raw_win_only):
+        """Return (orphan, reuse, ovf, mismatch) of this cycle and update the state. With
+        raw_win_only only writes whose tap record has win_req enter the history."""
         self.clear_cover()
         orphan = reuse = ovf = mismatch = False
         retiring = None
@@ -149,7 +151,7 @@ class OrderModel:
             del self.table[retiring]
         self.retired = rec.rsp_id if (rec.rvalid and not orphan) else None
         self.prev_retired = self.retired
-        if rec.req and rec.gnt and rec.we and (not raw_win_only or win_req):
+        if rec.req and rec.gnt and rec.we and (not raw_win_only or rec.win_req):
             self.history.insert(0, (rec.addr, rec.wdata))
             del self.history[self.wr_track:]
         return orphan, reuse, ovf, mismatch
@@ -185,8 +187,7 @@ class CheckerBankModel:
             raw |= 1 << REQ_UNSTABLE
         if self.gnt_lat.step(rec, cfg.gnt_limit):
             raw |= 1 << GNT_TIMEOUT
-        win_req = 1 if cfg.win_lo <= rec.addr <= cfg.win_hi else 0
-        orphan, reuse, ovf, mismatch = self.order.step(rec, cfg.raw_win_only, win_req)
+        orphan, reuse, ovf, mismatch = self.order.step(rec, cfg.raw_win_only)
         raw |= (orphan << ORPHAN_RSP) | (reuse << ID_REUSE) | (ovf << OUTSTANDING_OVF)
         raw |= mismatch << RAW_MISMATCH
         fault = raw & cfg.fault_en & FAULT_ALL

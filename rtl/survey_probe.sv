@@ -86,21 +86,15 @@ module survey_probe
     $fatal(1, "survey_probe: slv_req_t field widths do not match the parameters");
   end
   // Handshake fields are single bits.
-  localparam int unsigned CtrlBits = $bits(
-      mon_req_i.req
-  ) + $bits(
-      mon_req_i.we
-  ) + $bits(
-      mon_rsp_i.rvalid
-  ) + $bits(
-      slv_req_i.req
-  ) + $bits(
-      slv_req_i.we
-  ) + $bits(
-      slv_rsp_o.rvalid
-  ) + $bits(
-      slv_rsp_o.err
-  );
+  localparam int unsigned MonReqReqW = $bits(mon_req_i.req);
+  localparam int unsigned MonReqWeW = $bits(mon_req_i.we);
+  localparam int unsigned MonRspValidW = $bits(mon_rsp_i.rvalid);
+  localparam int unsigned SlvReqReqW = $bits(slv_req_i.req);
+  localparam int unsigned SlvReqWeW = $bits(slv_req_i.we);
+  localparam int unsigned SlvRspValidW = $bits(slv_rsp_o.rvalid);
+  localparam int unsigned SlvRspErrW = $bits(slv_rsp_o.err);
+  localparam int unsigned CtrlBits = MonReqReqW + MonReqWeW + MonRspValidW + SlvReqReqW
+                                     + SlvReqWeW + SlvRspValidW + SlvRspErrW;
   if (CtrlBits != 7) begin : gen_bad_ctrl_bits
     $fatal(1, "survey_probe: req, we, rvalid and err of the port structs must be one bit each");
   end

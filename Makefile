@@ -10,7 +10,7 @@ BUILD     := build
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab clean tools-lint tools-test tools-elab
+.PHONY: all lint test elab pnr clean tools-lint tools-test tools-elab tools-pnr
 
 all: lint test elab
 
@@ -38,6 +38,19 @@ test: tools-test
 elab: tools-elab
 	@mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -p 'read_slang --top $(TOP) --blackboxed-module fakeram_256x128 $(RTL_SRC) $(MODEL_SRC); tcl flow/elab.tcl'
+
+# The stock OpenROAD flow on ASAP7 (outside the per-landing checks: about an hour), then the
+# report reader, which fails on any routing violation or negative slack at either corner.
+tools-pnr:
+	@test -n "$(FLOW_HOME)" || { echo "missing: FLOW_HOME (OpenROAD flow scripts)"; exit 1; }
+	@for tool in openroad yosys; do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; done
+
+pnr: tools-pnr
+	@mkdir -p $(BUILD)/pnr
+	$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/config.mk \
+	  WORK_HOME=$(CURDIR)/$(BUILD)/pnr
+	$(PYTHON) flow/pnr_report.py $(BUILD)/pnr
 
 clean:
 	rm -rf $(BUILD)

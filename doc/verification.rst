@@ -37,7 +37,8 @@ shadow + sequencer commit while stage 2 is matched (lands within one cycle of th
                    rejection reason (active unchanged, staged kept); staged writes while
                    pending; cancel; trigger on the first cycle after arming; repeat 1, 2
                    and the maximum, consecutive and not; timeouts; invert; ``trig_i``;
-                   COMMIT and CANCEL in one cycle; a staged write in the COMMIT cycle;
+                   COMMIT and CANCEL in one cycle; a staged write in the COMMIT cycle,
+                   valid or rejected;
                    ARM, DISARM and CLEAR in a fire cycle;
                    software trigger; several fires in one arming; random configurations
                    and commits with random traffic, every fire and state against the
@@ -46,8 +47,9 @@ trace buffer       P = 0, 1, TRACE_DEPTH/2, TRACE_DEPTH; early triggers; wrap; a
                    into a full ring at depth 1024 on the four macro banks; the automatic
                    stop; the three capture modes; DISARM in PRE and POST; ARM with reads
                    in flight (the bank pins watched every cycle); fires in POST; the
-                   timestamp; readout of every record against the model; reset in
-                   operation; random initial state
+                   timestamp; read data held until the next read, through capture
+                   writes, ARM and DISARM; readout of every record against the model;
+                   reset in operation; random initial state
 top                register map (every register, access kinds, every slave error case);
                    the whole block against the whole-block model with random traffic and
                    injected faults; readout of every capture bit-exact; the three targets
@@ -76,6 +78,6 @@ Cover points
 * every sequencer stage reached; fire by the last stage, by software, on the first armed
   cycle; timeout in every stage; consecutive restart;
 * every rejection reason; commit while stage k for every k; commit while disarmed; cancel;
-  staged write while pending;
+  staged write while pending; staged write in a rejected COMMIT cycle;
 * every capture state; each capture mode; P = 0, 1, TRACE_DEPTH; early trigger; wrap;
 * every slave error cause.

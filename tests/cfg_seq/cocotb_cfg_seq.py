@@ -76,7 +76,8 @@ def cover_commit_while(where):
 
 @CoverPoint("cfg_seq.shadow.event", vname="what",
             bins=["cancel", "cancel_in_idle_cycle", "staged_write_pending",
-                  "staged_write_in_commit_cycle", "staged_write_in_landing_cycle",
+                  "staged_write_in_commit_cycle", "staged_write_in_rejected_commit",
+                  "staged_write_in_landing_cycle",
                   "commit_pending", "commit_and_cancel", "commit_and_cancel_pending",
                   "land_at_once", "land_later", "land_in_fire_cycle", "land_in_timeout_cycle",
                   "mix_distinguishing_landing", "clear_with_landing", "reset_with_pending"])
@@ -390,6 +391,8 @@ class Bench:
                 self.dropped_writes.append((self.cycle, self.get("pending_o")))
                 cover_shadow_event("staged_write_pending" if was_pending
                                    else "staged_write_in_commit_cycle")
+                if commit and not was_pending and not shd.staged_valid():
+                    cover_shadow_event("staged_write_in_rejected_commit")
         committed_copy = shd.staged
         landed, rejected = shd.step(commit, cancel, clear, idle_next)
 
@@ -1025,6 +1028,40 @@ async def staged_write_in_commit_cycle(bench):
     await bench.step()
     assert bench.shd.active == validated and bench.shd.staged == validated
     await bench.step(rec=hit(0), expect={"fire": 1})
+
+
+@bench_test(budget=2000)
+async def staged_write_in_rejected_commit_cycle(bench):
+    """A staged write in the cycle of a COMMIT that is rejected is dropped too: the lock
+    starts with the COMMIT cycle whatever its outcome. A write that would repair the copy
+    does not slip in, so the next COMMIT is rejected again; the cycle after is unlocked."""
+    good = base_config(2)
+    await bench.load(good)
+    bad = good.copy()
+    bad.pre_count = TRACE_DEPTH + 1
+    await bench.write_staged(bad)
+    for busy in (False, True):
+        if busy:
+            await bench.step(rec=hit(0))             # stage 1: the sequencer is not idle
+        # the repairing write in the rejected COMMIT's cycle is dropped
+        await bench.step(commit=True, stage_write=(defs.CFG_PRE_COUNT, 5), rec=MISS,
+                         expect={"rejected": 1, "landed": 0, "write_accepted": 0})
+        assert bench.shd.reason == defs.REASON_PRE_ABOVE_DEPTH
+        assert bench.shd.staged == bad and bench.shd.active == good
+        # the copy is still the rejected one
+        await bench.step(commit=True, rec=MISS, expect={"rejected": 1, "landed": 0})
+        assert bench.shd.staged == bad and bench.shd.active == good
+        await bench.step(rec=hit(1), expect={"fire": 1 if busy else 0})
+    # a write with another rejection reason, in the cycle of a rejection, is dropped as well
+    await bench.step(commit=True, stage_write=(defs.CFG_GNT_LIMIT, 0),
+                     expect={"rejected": 1, "write_accepted": 0})
+    assert bench.shd.staged == bad and bench.shd.reason == defs.REASON_PRE_ABOVE_DEPTH
+    # no commit is pending after a rejection: the next cycle's write is accepted and lands
+    await bench.step(stage_write=(defs.CFG_PRE_COUNT, 5), expect={"write_accepted": 1})
+    await bench.step(commit=True, expect={"landed": 1, "rejected": 0})
+    assert bench.shd.active.pre_count == 5 and bench.shd.reason == defs.REASON_NONE
+    await bench.step(rec=hit(0))
+    await bench.step(rec=hit(1), expect={"fire": 1})
 
 
 @bench_test(budget=2000)

@@ -183,6 +183,10 @@ class TraceBench:
         self.cfg = Config.default(trace_depth=DEPTH)
         self.cycle = 0
         self.reads = deque()       # (data cycle, index, expected record or None)
+        # The last read's record while rd_data_o must hold it (doc: RAM wrapper, "holds until
+        # the next read"); None before the first checked read and after a reset.
+        self.held = None
+        self.hold_checks = 0
         self.reads_checked = 0
         self.eval_cycles = 0
         self.last_read_cycle = None
@@ -311,8 +315,24 @@ class TraceBench:
         self.tick()
 
     def check_read_data(self):
+        if not self.reads or self.reads[0][0] != self.cycle:
+            # No read data due: rd_data_o still holds the last read's record, through idle
+            # cycles, capture writes, ARM and DISARM alike.
+            if self.held is not None:
+                got = self.dut.rd_data_o.value.to_unsigned()
+                if got != self.held[1]:
+                    exp_r, got_r = unpack_record(self.held[1]), unpack_record(got)
+                    diffs = [f"{n}: expected {getattr(exp_r, n):#x} got {getattr(got_r, n):#x}"
+                             for n in REC_FIELDS if getattr(exp_r, n) != getattr(got_r, n)]
+                    raise AssertionError(f"{self.where()}: rd_data_o did not hold record "
+                                         f"{self.held[0]} until the next read: "
+                                         + "; ".join(diffs))
+                self.hold_checks += 1
+            return
         while self.reads and self.reads[0][0] == self.cycle:
             _, index, expected = self.reads.popleft()
+            # A record the model does not know (never written) sets no hold expectation.
+            self.held = None if expected is None else (index, expected)
             if expected is None:
                 continue
             got = self.dut.rd_data_o.value.to_unsigned()
@@ -341,6 +361,7 @@ class TraceBench:
         therefore the first E cycle (timestamp 0), driven with `release_stim`."""
         self.model.reset()
         self.reads.clear()
+        self.held = None
         self.port_due.clear()
         self.arm_cycle = None
         self.last_read_cycle = None
@@ -865,6 +886,36 @@ async def arm_after_read(dut):
         await bench.fire()
         await bench.run_until_done()
         await bench.readout()
+    await bench.finish()
+
+
+@bench_test(timeout_ns(12 * DEPTH + 2000))
+async def read_data_holds(dut):
+    """Read data holds until the next read: through idle cycles and DISARM in DONE, ARM, a
+    whole capture that writes every bank, and the DONE after it. The bench compares the last
+    read's record with rd_data_o in every cycle without read data."""
+    depth = DEPTH
+    bench = await start_bench(dut, "read_data_holds", 12 * depth + 1000, 31)
+    bench.set_cfg(pre_count=depth // 2)
+    await bench.leave_reset_armed()
+    await bench.run(depth + 3)
+    await bench.fire()
+    await bench.run_until_done()
+    for index in (depth // 2 + 5, 0):
+        await bench.step(Stim(tap=bench.rand_tap(), fire=1, rd=index))
+        await bench.run(2)                            # its data cycle
+        assert bench.held is not None and bench.held[0] == index, f"{bench.where()}: no read"
+        checks = bench.hold_checks
+        await bench.run(4, p_fire=0.5)
+        await bench.disarm()                          # DONE: no change, no read
+        await bench.arm()
+        await bench.run(depth + 3)                    # capture writes into every bank
+        await bench.fire()
+        await bench.run_until_done()
+        await bench.run(3)
+        assert bench.hold_checks - checks >= depth + 3, \
+            f"{bench.where()}: only {bench.hold_checks - checks} hold checks"
+    await bench.readout()
     await bench.finish()
 
 

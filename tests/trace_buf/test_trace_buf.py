@@ -17,9 +17,9 @@ ALL_CASES = ["random_initial_state", "pre_count_0", "pre_count_1", "pre_count_ha
              "pre_count_depth", "pre_count_other", "pre_depth_across_wrap", "full_ring_trigger",
              "early_trigger", "first_cycle_trigger", "auto_stop", "capture_mode_all",
              "capture_mode_active", "capture_mode_window", "disarm_in_pre", "disarm_in_post",
-             "fires_in_post", "arm_after_read", "timestamp", "no_loss", "auto_arm_reset",
-             "reset_in_operation", "random_long_a", "random_long_b", "watchdog_fires",
-             "coverage_closure"]
+             "fires_in_post", "arm_after_read", "read_data_holds", "timestamp", "no_loss",
+             "auto_arm_reset", "reset_in_operation", "random_long_a", "random_long_b",
+             "watchdog_fires", "coverage_closure"]
 # At the default depth, the cases that drive the macro path differently from the small build:
 # the capture modes other than ALL and the second random seed only cost time there.
 MACRO_CASES = [case for case in ALL_CASES

@@ -419,6 +419,28 @@ async def read_cycle_after_write(dut):
 
 
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def ungranted_write_not_in_history(dut):
+    """Only a granted write enters the history: a waiting write enters once, at its grant,
+    however long it waits, and a write withdrawn before its grant never enters."""
+    env = await make_env(dut, "ungranted_write", 100 + 2 * bench_params()[1])
+    await expect(env, wr(0x91, 0x5), NONE, "target write")
+    for wait in range(env.wr_track):
+        await expect(env, wr(0x92, 0x6, gnt=0), first_wait(env) if wait == 0 else NONE,
+                     f"write waiting, cycle {wait + 1}")
+    await expect(env, wr(0x92, 0x6), NONE, "granted: one entry")
+    await expect(env, rd(0x91, 1), NONE, "read of the target write (age 1)")
+    await expect(env, rsp(1, 0x5 ^ 1), RAW if env.wr_track >= 2 else NONE,
+                 "the waiting cycles did not push it out")
+    await expect(env, rd(0x92, 2), NONE, "read of the waited write")
+    await expect(env, rsp(2, 0x6 ^ 1), RAW, "checked")
+    await expect(env, wr(0x94, 0x8, gnt=0), first_wait(env), "write waiting")
+    await expect(env, PortCycle(), UNST, "withdrawn before its grant")
+    await expect(env, rd(0x94, 3), NONE, "read of the withdrawn write's address")
+    await expect(env, rsp(3, 0x9), NONE, "no expectation: not checked")
+    env.finish()
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def window_scoped_history(dut):
     """With raw_win_only only writes with win_req enter the history; the read side is not
     filtered; the window of the write's own E cycle decides."""
@@ -464,6 +486,40 @@ async def window_scoped_history(dut):
     await expect(env, wr(0x40, 0x1), NONE, "empty window, raw_win_only off")
     await expect(env, rd(0x40, 3), NONE, "read")
     await expect(env, rsp(3, 0x2), RAW, "checked")
+    env.finish()
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def window_bit_of_the_write(dut):
+    """With raw_win_only the write's own window bit (win_req) decides, not the cycle's (win):
+    an out-of-window write granted while an in-window read answers does not enter the
+    history, and an in-window write granted while an out-of-window read answers does. A
+    granted write always has req high, so win_req high makes win high: the write with
+    win_req set and win clear does not exist."""
+    env = await make_env(dut, "window_bit", 200)
+    await set_cfg(env, win_lo=0x10, win_hi=0x1F, raw_win_only=1)
+    await expect(env, wr(0x15, 0xA), NONE, "in-window write")
+    await expect(env, rd(0x15, 1), NONE, "in-window read id 1 (expects 0xA)")
+    await expect(env, with_rsp(wr(0x05, 0xB), 1, 0xA), NONE,
+                 "out-of-window write, in-window response in the same cycle")
+    rec = env.tap.last
+    model_check(env, rec.win == 1 and rec.win_req == 0,
+                f"the cycle must be in the window and the write out of it: {rec}")
+    await expect(env, rd(0x05, 2), NONE, "read of the out-of-window write")
+    await expect(env, rsp(2, 0xC), NONE, "the write did not enter: not checked")
+    await expect(env, rd(0x15, 3), NONE, "read of the in-window write")
+    await expect(env, rsp(3, 0xB), RAW, "the out-of-window write did not push it out")
+    await expect(env, rd(0x07, 4), NONE, "out-of-window read id 4 (no expectation)")
+    await expect(env, with_rsp(wr(0x16, 0xD), 4, 0x1234), NONE,
+                 "in-window write, out-of-window response in the same cycle")
+    rec = env.tap.last
+    model_check(env, rec.win == 1 and rec.win_req == 1 and rec.win_rsp == 0,
+                f"the write must be in the window and the response out of it: {rec}")
+    await expect(env, rd(0x16, 5), NONE, "read of the in-window write")
+    await expect(env, rsp(5, 0xE), RAW, "it entered: checked")
+    await expect(env, rd(0x15, 6), NONE, "read of the older in-window write")
+    await expect(env, rsp(6, 0xA ^ 1), RAW if env.wr_track >= 2 else NONE,
+                 "checked while in the history")
     env.finish()
 
 
@@ -644,6 +700,26 @@ async def grant_limit_change_while_waiting(dut):
             await run(old, land_at, new, total, fault_at, what)
             ran += 1
     model_check(env, ran > 0, "no case ran")
+    env.finish()
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def grant_wait_past_lowered_limit(dut):
+    """A wait that passed a lowered limit without a fault stays quiet however long it lasts:
+    W stops counting at MAX_GNT_LAT + 1, so it never comes round to the limit again. The
+    wait runs four times MAX_GNT_LAT + 2 cycles, past any wrap of a count of that range."""
+    env = await make_env(dut, "gnt_lowered_long", 600 + 8 * bench_params()[2])
+    top = env.max_gnt_lat
+    land_at = top // 2
+    new = max(1, land_at)
+    total = land_at + 4 * (top + 2)
+    for cycle in range(total):
+        if cycle == land_at:
+            commit_cfg(env, gnt_limit=new)
+        expected = TMO if cycle + 1 == top and cycle <= land_at else NONE
+        await expect(env, wr(0x210, 3, gnt=0), expected, f"ungranted cycle {cycle + 1}")
+    await expect(env, wr(0x210, 3), NONE, "granted")
+    await wait_then_grant(env, 0x211, new + 1, new, "the lowered limit applies to a new wait")
     env.finish()
 
 

@@ -28,7 +28,10 @@ tap                window edges (low, high, low = high, empty window, full range
                    id's response in one cycle; random traffic against the model every
                    cycle; reset in operation; random initial state
 checker bank       every corner case of :doc:`checkers`, each enable off, the
-                   window-scoped history; random legal traffic with injected faults of
+                   window-scoped history (with the request's and the cycle's window bits
+                   apart); a wait running past a lowered limit; a write withdrawn before
+                   its grant; three builds (defaults, 4/4, and the minimum 1/1 with
+                   MAX_GNT_LAT 1); random legal traffic with injected faults of
                    each kind, fault vector, counters, sticky bits and first-fault record
                    compared with the model every cycle; reset in operation
 shadow + sequencer commit while stage 2 is matched (lands within one cycle of the return to
@@ -64,7 +67,10 @@ top                register map (every register, access kinds, every slave error
                    PRE, in POST and at the entry into DONE; each interrupt cause, with a
                    W1C in the cycle of an event; sticky W1C; ``fault_o``; the first-fault
                    record; the landing cycle evaluated wholly under the old settings; good
-                   command codes log nothing
+                   command codes log nothing and bad ones (0, 7 to 15, and codes whose low
+                   bits are good) are logged; a request while the grant is low at reset
+                   release; the slave error count's saturation; capture mode 2 keeping
+                   fault cycles outside the window; REQ_UNSTABLE raising the FAULT cause
 ================== ====================================================================
 
 Cover points

@@ -318,6 +318,22 @@ class SlaveModel:
         self.gnt = 1
 
 
+    def skip_errors(self, cycles, cause, addr):
+        """`cycles` cycles whose S1 stage decodes the same erroneous posted write, with no read
+        in the pipeline: each logs the error (first cause and address kept, count saturating)
+        and raises SLAVE_ERROR; nothing else of the slave changes."""
+        if self.s2 is not None or self.s3 is not None or self.out.rvalid:
+            raise ValueError("skip_errors: a read is in the slave pipeline")
+        if cycles <= 0:
+            return
+        if self.serr_cause == SERR_NONE:
+            self.serr_cause = cause
+            self.serr_addr = addr
+        self.serr_count = min(self.serr_count + cycles, EVT_MAX)
+        self.irq_pending |= 1 << IRQ_SLAVE_ERROR
+        self.irq_pin = 1 if (self.irq_pending & self.irq_enable) else 0
+
+
 def irq_events(fault, fire, done, landed, rejected):
     """Interrupt causes raised by the units in one E cycle."""
     return ((1 if fault else 0) << IRQ_FAULT) | ((1 if fire else 0) << IRQ_TRIGGER) | \

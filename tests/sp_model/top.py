@@ -135,3 +135,29 @@ class SurveyProbeModel:
         log.slave_error = act.error
         self.last = log
         return log
+
+    def skip_quiet(self, cycles, port, slv_req):
+        """`cycles` cycles with the same pins, most of them skipped: the watched port idle (no
+        request, grant, response or trig_i), capture stopped (IDLE or DONE), the sequencer
+        idle, no commit pending, and on the slave the same posted write every cycle, one
+        that is only an error (unmapped, read-only or a bad command code). By the
+        specification only the timestamp, the slave error log and the SLAVE_ERROR cause
+        change in such cycles. The first two and the last two cycles are stepped in full, and
+        a block that is not quiet after the first two raises. Returns the logs of the four."""
+        if cycles < 4:
+            raise ValueError("skip_quiet needs at least 4 cycles")
+        if port.req or port.gnt or port.rvalid or port.trig_in:
+            raise ValueError("skip_quiet: the watched port is not idle")
+        logs = [self.step(port, slv_req), self.step(port, slv_req)]
+        last = logs[-1]
+        quiet = (self.trace.state in (defs.CAP_IDLE, defs.CAP_DONE) and self.seq.idle
+                 and self.shadow.state != defs.COMMIT_PENDING and not last.eval_
+                 and not last.fault and not last.fire and last.slave_error != defs.SERR_NONE
+                 and slv_req[0] and slv_req[1] and last.slave_kind.startswith("write_"))
+        if not quiet:
+            raise ValueError("skip_quiet: the block is not quiet: " + repr(last))
+        middle = cycles - 4
+        self.slave.skip_errors(middle, last.slave_error, slv_req[2] & defs.mask(defs.ADDR_W))
+        self.trace.ts = (self.trace.ts + middle) & defs.TS_MASK
+        logs += [self.step(port, slv_req), self.step(port, slv_req)]
+        return logs

@@ -343,9 +343,13 @@ async def slave_errors(dut):
     for addr in RO_WRITES:
         await expect_error(bench, addr, defs.SERR_WR_READ_ONLY, write_data=0x5A5A_5A5A)
     await clear_log(bench)
-    # Bad command codes.
-    for code in (0, 7, 8, 15, 0xFFF0):
+    # Bad command codes, also those whose low three bits are a good code (9 to 14): they act
+    # on nothing (the lockstep compare sees any command acting, the status reads below too).
+    for code in (0, 7, 8, 9, 10, 11, 12, 13, 14, 15, 0xFFF0, 0x19):
         await expect_error(bench, defs.REG_COMMAND, defs.SERR_WR_BAD_COMMAND, write_data=code)
+    for addr in (defs.REG_CAPTURE, defs.REG_TRACE_VALID, defs.REG_TRIG_COUNT,
+                 defs.REG_COMMIT_STATUS):
+        await bench.read_value(addr)
     await clear_log(bench)
     # Staged write while a commit is pending: hold the sequencer in stage 1.
     cfg = make_cfg([stage_write_to(0x0100), stage_never()])
@@ -1307,6 +1311,19 @@ async def interrupts(dut):
     if pending != 1 << defs.IRQ_FAULT:
         bench.fail(f"FAULT event in the cycle of its W1C: pending {pending:#x}")
     await irq_after("FAULT kept by an event in the W1C cycle", 1)
+    # FAULT is the OR of the whole fault vector: REQ_UNSTABLE alone (a pending write whose
+    # address changes before its grant) raises it too.
+    await bench.write(defs.REG_FAULT_STICKY, 0x3F)
+    await bench.write(defs.REG_IRQ_PENDING, 0x3F)
+    bench.mon.run_script([PortCycle(req=1, we=1, addr=0x0100, wdata=1, id=0, gnt=0),
+                          PortCycle(req=1, we=1, addr=0x0104, wdata=1, id=0, gnt=1)])
+    await bench.settle(4)
+    if await bench.read_value(defs.REG_FAULT_STICKY) != 1 << defs.REQ_UNSTABLE:
+        bench.fail("set-up: REQ_UNSTABLE alone expected")
+    pending = await bench.read_value(defs.REG_IRQ_PENDING)
+    if pending != 1 << defs.IRQ_FAULT:
+        bench.fail(f"REQ_UNSTABLE alone: pending {pending:#x}, expected FAULT only")
+    await irq_after("FAULT raised by REQ_UNSTABLE", 1)
     require_coverage("top.irq_cause")
 
 
@@ -1526,3 +1543,93 @@ async def good_commands_no_error(dut):
         if pending >> defs.IRQ_SLAVE_ERROR & 1 or info != 0 or int(dut.irq_o.value):
             bench.fail(f"command {value:#x} (step {step}): pending {pending:#x}, error log "
                        f"{info:#x}, irq_o {int(dut.irq_o.value)}; a good code logs nothing")
+
+
+@cocotb.test()
+async def grant_low_after_reset(dut):
+    """A request presented in the cycle in which rst_ni is released meets a low grant and is
+    not accepted: a write there has no effect, a read gets no response, a command does not
+    act; the first request after it is taken as usual."""
+    bench = await new_bench(dut, "grant_low_after_reset", 89, 10000)
+    await bench.settle()
+    for we, addr, wdata in ((1, defs.REG_IRQ_ENABLE, 0x3F), (0, defs.REG_MAGIC, 0),
+                            (1, defs.REG_COMMAND, defs.CMD_SW_TRIGGER),
+                            (1, defs.REG_COMMAND, defs.CMD_DISARM)):
+        bench.rst_n = 0
+        await bench.run(3)
+        bench.rst_n = 1
+        bench.master.force = (we, addr, wdata, 5)
+        await bench.run(1)
+        release = bench.cycle - 1
+        if bench.output_at(release, 3) != 0:
+            bench.fail(f"slv_gnt_o high in the cycle of the reset release {release}")
+        await bench.run(8)
+        if bench.trig_pulses:
+            bench.fail(f"a command presented with the grant low acted: trig_o {bench.trig_pulses}")
+        for reg, value in ((defs.REG_IRQ_ENABLE, 0), (defs.REG_CAPTURE, defs.CAP_PRE),
+                           (defs.REG_SERR_INFO, 0), (defs.REG_TRIG_COUNT, 0)):
+            got = await bench.read_value(reg)
+            if got != value:
+                bench.fail(f"request presented with the grant low: register {reg:#x} reads "
+                           f"{got:#x}, expected {value:#x}")
+
+
+@cocotb.test()
+async def slave_error_count_saturation(dut):
+    """The slave error count saturates at 0xFFFF: 1,000, then 65,540 unmapped writes back to
+    back (the simulator runs them without bench code each cycle; the model skips the same
+    quiet cycles), the first cause and address kept; one more error keeps the count at
+    0xFFFF; CLEAR empties the log."""
+    bench = await new_bench(dut, "slave_error_count_saturation", 90, 90000)
+    await bench.command(defs.CMD_DISARM)
+    await clear_log(bench)
+    # A short stretch first: the count is exact and the timestamp agrees with the model.
+    await bench.fast_forward(1000, idle_port(), (1, 1, 0x0042, 0xFFFF_FFFF, 0))
+    await bench.settle()
+    if await bench.read_value(defs.REG_SERR_INFO) != defs.SERR_WR_UNMAPPED | 1000 << 16:
+        bench.fail("1000 unmapped writes back to back: the error count is not 1000")
+    await bench.read_value(defs.REG_TIMESTAMP)
+    burst = defs.EVT_MAX + 5
+    await bench.fast_forward(burst, idle_port(), (1, 1, 0x0043, 0xFFFF_FFFF, 0))
+    await bench.settle()
+    await bench.read_value(defs.REG_TIMESTAMP)
+    info = await bench.read_value(defs.REG_SERR_INFO)
+    if info != defs.SERR_WR_UNMAPPED | defs.EVT_MAX << 16:
+        bench.fail(f"after {burst} unmapped writes: SERR_INFO {info:#x}, expected "
+                   f"{defs.SERR_WR_UNMAPPED | defs.EVT_MAX << 16:#x}")
+    addr = await bench.read_value(defs.REG_SERR_ADDR)
+    if addr != 0x0042:
+        bench.fail(f"SERR_ADDR {addr:#x} after the burst, expected 0x42")
+    await expect_error(bench, 0x0007, defs.SERR_RD_UNMAPPED)
+    await clear_log(bench)
+    if await bench.read_value(defs.REG_SERR_INFO) != 0:
+        bench.fail("CLEAR left the saturated error count")
+
+
+@cocotb.test()
+async def capture_mode_window_faults(dut):
+    """Capture mode 2 writes in-window cycles and every fault cycle, also one outside the
+    window: on a quiet port an orphan response and an out-of-window write come before an
+    in-window write that fires with P = TRACE_DEPTH; the ring holds the fault cycle and the
+    trigger cycle only."""
+    bench = await new_bench(dut, "capture_mode_window_faults", 91, 10000)
+    cfg = make_cfg([stage_write_to(0x0108)], pre_count=TRACE_DEPTH, capture_mode=2)
+    cfg.win_lo, cfg.win_hi = 0x0100, 0x010C
+    await bench.commit(cfg)
+    await bench.settle()
+    await bench.arm()
+    await bench.settle()
+    start = bench.cycle
+    bench.mon.run_script([response_port(4, 0x1234), idle_port(), write_port(0x0200),
+                          idle_port(), write_port(0x0108)])
+    await bench.run(8)
+    if bench.model.trace.state != defs.CAP_DONE:
+        bench.fail("set-up: the in-window write did not fire")
+    status, records = await bench.readout()
+    recs = bench.check_capture(status, records)
+    held = [bench.port_cycle_of(rec.ts) for rec in recs]
+    if held != [start, start + 4]:
+        bench.fail(f"mode 2: records of port cycles {held}, expected [{start}, {start + 4}] "
+                   "(the orphan response outside the window, then the trigger)")
+    if not recs[0].fault >> defs.ORPHAN_RSP & 1 or recs[0].win or not recs[1].trig:
+        bench.fail(f"mode 2: fault record {recs[0]}, trigger record {recs[1]}")

@@ -146,3 +146,15 @@ def test_commit_landing_cycle():
 
 def test_good_commands_no_error():
     _run("good_commands_no_error", 24)
+
+
+def test_grant_low_after_reset():
+    _run("grant_low_after_reset", 25)
+
+
+def test_slave_error_count_saturation():
+    _run("slave_error_count_saturation", 26)
+
+
+def test_capture_mode_window_faults():
+    _run("capture_mode_window_faults", 27)

@@ -250,6 +250,9 @@ class SlaveMaster:
         self.inflight = deque()
         self.next_id = 0
         self.errors = []
+        # A request (we, addr, wdata, id) to present next cycle whatever the grant: one that
+        # meets a low grant must not be accepted (no response, no side effect).
+        self.force = None
 
     def post(self, op):
         self.queue.append(op)
@@ -286,6 +289,13 @@ class SlaveMaster:
     def drive(self, cycle, gnt):
         """(req, we, addr, wdata, id) for this cycle."""
         rng = self.rng
+        if self.force is not None:
+            we, addr, wdata, ident = self.force
+            self.force = None
+            if gnt:
+                self.errors.append(f"cycle {cycle}: a request meant for a low grant met a "
+                                   "high one")
+            return (1, we, addr, wdata, ident)
         if gnt and self.queue:
             op = self.queue.popleft()
             op.id = self.next_id

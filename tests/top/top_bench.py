@@ -227,6 +227,28 @@ class TopBench:
             await self._fe
             self._tick()
 
+    async def fast_forward(self, cycles, port, slv):
+        """Hold the same pins for `cycles` cycles with no bench code in the simulator's cycles:
+        the model skips the same cycles (SurveyProbeModel.skip_quiet: the watched port idle,
+        capture stopped, the same erroneous slave write every cycle), and the outputs are
+        compared before and after the stretch. For counts that saturate only after 65535
+        events."""
+        if not self.master.idle() or self.mon.busy() or self.mon.enabled or \
+                self.mon.outstanding or self.mon.cur is not None or not self.rst_n:
+            self.fail("fast_forward needs an idle bench")
+        await self._fe
+        first = self.cycle
+        got = self._sample()
+        if got != self.model.outputs().as_tuple() or not got[3]:
+            self.fail(f"outputs before the fast-forward differ from the model or the grant is "
+                      f"low: {got}")
+        self._drive(port, slv)
+        self.model.skip_quiet(cycles, port, slv)
+        await Timer((cycles - 0.5) * CLK_NS, unit="ns")
+        await self._fe
+        self.cycle = first + cycles
+        self._tick()
+
     async def run_until(self, predicate, limit, what):
         for _ in range(limit):
             if predicate():

@@ -25,3 +25,7 @@ export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib
 export CORE_UTILIZATION    = 40
 export MACRO_PLACE_HALO    = 2 2
 export PLACE_DENSITY       = 0.55
+
+# Hold repair aims 20 ps above zero: the macros' 50 ps hold time at BC meets a clock that
+# routing delays further than the repair stage saw (-1.9 ps on one wd_in pin without it).
+export HOLD_SLACK_MARGIN   = 20

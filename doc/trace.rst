@@ -156,7 +156,7 @@ drops it (capture loses nothing) and an assertion reports it.
    cycle           A-1        A            A+1          A+2
    slave           read S1    read S2,     read S3      read response
                               ARM S1
-   wrapper port    read       -            write rec 0  write rec 1
+   RAM in flops    read       -            write rec 0  write rec 1   (loaded at the end of)
    macro edge      -          read         -            write rec 0
    rd_data_o       -          -            record       record (held)
    capture state   DONE       DONE         PRE          PRE

@@ -13,8 +13,8 @@ capture               one record per clock with no loss, at 500 MHz on     ``mak
                                                                            in mode 0 is in the
                                                                            ring, bit-exact against
                                                                            the model); ``make pnr``
-                                                                           for the clock (not yet
-                                                                           built)
+                                                                           for the clock (routing
+                                                                           and slack at WC and BC)
 trigger latency       the trigger fires within 2 cycles of the offending   ``make test``, per fire,
                       event, and that event's cycle is in the buffer       from the event's port
                                                                            cycle to ``trig_o``

@@ -100,10 +100,8 @@ module sp_trace_buf
   logic                wptr_last;
   logic                full_q;  // TRACE_DEPTH records or more written since ARM
   logic                full_d;
-  logic [  CountW-1:0] valid_q;
-  logic [  CountW-1:0] valid_d;
-  logic [    PtrW-1:0] oldest_q;
-  logic [    PtrW-1:0] oldest_d;
+  logic [  CountW-1:0] valid_count;  // records in the ring since ARM
+  logic [    PtrW-1:0] oldest;  // position of the oldest of them
   logic                triggered_q;
   logic                triggered_d;
   logic [    PtrW-1:0] trig_index_q;
@@ -114,9 +112,15 @@ module sp_trace_buf
   logic [    PtrW-1:0] post_records;  // TRACE_DEPTH - P
   logic                post_none;  // P = TRACE_DEPTH: the trigger record is the newest
 
-  assign wptr_inc  = wptr_q + 1'b1;
-  assign wptr_last = (wptr_q == LastPos);
-  assign post_last = (post_left_q == PtrW'(1));
+  assign wptr_inc    = wptr_q + 1'b1;
+  assign wptr_last   = (wptr_q == LastPos);
+  assign post_last   = (post_left_q == PtrW'(1));
+
+  // The ring fills from position 0, so the count and the oldest position follow from the write
+  // pointer: before the ring is full, wptr_q records from position 0; once full, all of them,
+  // the oldest being the next one to be overwritten.
+  assign valid_count = full_q ? DepthCount : CountW'(wptr_q);
+  assign oldest      = full_q ? wptr_q : '0;
 
   always_comb begin
     if (cfg_i.pre_count == '0) begin
@@ -142,8 +146,6 @@ module sp_trace_buf
     state_d      = state_q;
     wptr_d       = wptr_q;
     full_d       = full_q;
-    valid_d      = valid_q;
-    oldest_d     = oldest_q;
     triggered_d  = triggered_q;
     trig_index_d = trig_index_q;
     post_left_d  = post_left_q;
@@ -153,8 +155,6 @@ module sp_trace_buf
       state_d      = CAP_PRE;
       wptr_d       = '0;
       full_d       = 1'b0;
-      valid_d      = '0;
-      oldest_d     = '0;
       triggered_d  = 1'b0;
       trig_index_d = '0;
     end else if (disarm_i) begin
@@ -163,11 +163,8 @@ module sp_trace_buf
       end
     end else begin
       if (cap_we) begin
-        wptr_d   = wptr_inc;
-        full_d   = full_q || wptr_last;
-        valid_d  = full_q ? DepthCount : CountW'(wptr_q) + 1'b1;
-        // Once the ring is full the oldest record is the next one to be overwritten.
-        oldest_d = (full_q || wptr_last) ? wptr_inc : '0;
+        wptr_d = wptr_inc;
+        full_d = full_q || wptr_last;
       end
       if (first_fire) begin
         triggered_d  = 1'b1;
@@ -199,8 +196,6 @@ module sp_trace_buf
       state_q      <= AUTO_ARM ? CAP_PRE : CAP_IDLE;
       wptr_q       <= '0;
       full_q       <= 1'b0;
-      valid_q      <= '0;
-      oldest_q     <= '0;
       triggered_q  <= 1'b0;
       trig_index_q <= '0;
       post_left_q  <= '0;
@@ -208,8 +203,6 @@ module sp_trace_buf
       state_q      <= state_d;
       wptr_q       <= wptr_d;
       full_q       <= full_d;
-      valid_q      <= valid_d;
-      oldest_q     <= oldest_d;
       triggered_q  <= triggered_d;
       trig_index_q <= trig_index_d;
       post_left_q  <= post_left_d;
@@ -231,8 +224,8 @@ module sp_trace_buf
   always_comb begin
     status_o             = '0;
     status_o.state       = state_q;
-    status_o.valid_count = valid_q;
-    status_o.oldest      = SP_POS_W'(oldest_q);
+    status_o.valid_count = valid_count;
+    status_o.oldest      = SP_POS_W'(oldest);
     status_o.wptr        = SP_POS_W'(wptr_q);
     status_o.trig_index  = SP_POS_W'(trig_index_q);
     status_o.triggered   = triggered_q;
@@ -279,7 +272,7 @@ module sp_trace_buf
   logic [SP_REC_W-1:0] ram_rdata;
 
   assign rd_en  = rd_req_i && !armed;
-  assign rd_pos = oldest_q + rd_index_i[PtrW-1:0];
+  assign rd_pos = oldest + rd_index_i[PtrW-1:0];
 
   // The RAM's inputs are flops: the access enables are control state, address and record are
   // loaded every cycle.
@@ -333,7 +326,7 @@ module sp_trace_buf
   // ARM from any state restarts an empty window in PRE.
   a_arm_restarts :
   assert property (@(posedge clk_i) disable iff (!rst_ni) arm_i |=>
-      (state_q == CAP_PRE) && (wptr_q == '0) && (valid_q == '0) && !triggered_q && !full_q);
+      (state_q == CAP_PRE) && (wptr_q == '0) && (valid_count == '0) && !triggered_q && !full_q);
   // A fire outside evaluation changes nothing of the window.
   a_fire_outside_eval_ignored :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (fire_i && !eval && !arm_i) |=> $stable(
@@ -344,14 +337,11 @@ module sp_trace_buf
       trig_index_q
   ));
 
-  // Counts and positions stay inside the ring and agree with the write pointer.
-  a_valid_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q <= DepthCount);
-  a_valid_matches_wptr :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q == (full_q ? DepthCount : CountW'(wptr_q)));
-  a_oldest_matches_wptr :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) oldest_q == (full_q ? wptr_q : '0));
+  // The ring is full only once the write pointer has wrapped: a full ring was last written at
+  // its last position or later, so a full flag right after ARM would be a stale one.
+  a_full_after_wrap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!full_q && !arm_i && cap_we
+      && !wptr_last) |=> !full_q);
   // One record per written cycle, none otherwise.
   a_wptr_advances :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !arm_i |=> (wptr_q == ($past(
@@ -363,11 +353,11 @@ module sp_trace_buf
   ))));
   a_trig_index_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      triggered_q |-> (CountW'(trig_index_q) < valid_q));
+      triggered_q |-> (CountW'(trig_index_q) < valid_count));
   // Right after the first fire its record is the newest valid one.
   a_trigger_newest :
   assert property (@(posedge clk_i) disable iff (!rst_ni) first_fire |=>
-      triggered_q && (CountW'(trig_index_q) + 1'b1 == valid_q));
+      triggered_q && (CountW'(trig_index_q) + 1'b1 == valid_count));
   a_post_has_trigger :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == CAP_POST) |-> triggered_q);
 
@@ -378,7 +368,7 @@ module sp_trace_buf
       (post_left_q != '0));
   a_post_left_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == CAP_POST) |->
-      ((32'(valid_q) - 32'(trig_index_q) + 32'(post_left_q)) <= TRACE_DEPTH));
+      ((32'(valid_count) - 32'(trig_index_q) + 32'(post_left_q)) <= TRACE_DEPTH));
 
   // The slave never asks for a trace read while capture runs (it refuses them), so a read and
   // a capture write never want the single port in the same cycle.

@@ -55,7 +55,7 @@ Python reference model in `tests/sp_model/`, written from the specification.
 | target | figure required | measured | by |
 |---|---|---|---|
 | capture | one record per clock, no loss, at 500 MHz on ASAP7 | 3,072 of 3,072 evaluated cycles in the ring in `target_capture_no_loss`; 9,827 of 9,827 over 14 captures in `random_lockstep`; 0 lost | `make test` (top bench) |
-| clock | 500 MHz (2000 ps) at the slow and fast corners | routed with 0 DRC violations; worst setup slack +461 ps and worst hold slack +17 ps over the WC and BC corners (fmax 650 MHz); 21,177 standard cells and 4 macros, 8,362 um2 of instances | `make pnr` |
+| clock | 500 MHz (2000 ps) at the slow and fast corners | routed with 0 DRC violations; worst setup slack +495 ps and worst hold slack +4 ps over the WC and BC corners (fmax 664 MHz); 20,349 standard cells and 4 macros, 8,300 um2 of instances | `make pnr` |
 | trigger latency | within 2 cycles of the event, the event's cycle in the ring | at most 2 cycles over 168 fires in `random_lockstep` (and 8 in `target_trigger_latency`) | `make test` (top bench) |
 | commit | applies within 1 cycle of the sequencer's next stage-0 cycle | 0 cycles at most over 41 commits in `random_lockstep` (and 8 in `target_commit_latency`) | `make test` (top bench) |
 

@@ -9,6 +9,7 @@ from cocotb_tools.runner import get_runner
 REPO = Path(__file__).resolve().parent.parent
 RTL = REPO / "rtl"
 MODELS = REPO / "tests" / "models"
+FORMAL = REPO / "formal"
 # SP_BUILD_ROOT moves every bench build elsewhere, so that parallel runs do not share builds.
 BUILD = Path(os.environ.get("SP_BUILD_ROOT", str(REPO / "build")))
 
@@ -24,7 +25,8 @@ def read_file_list(path: Path) -> list[Path]:
 
 
 def rtl_sources() -> list[Path]:
-    return read_file_list(RTL / "survey_probe.f") + read_file_list(MODELS / "models.f")
+    return (read_file_list(RTL / "survey_probe.f") + read_file_list(MODELS / "models.f")
+            + read_file_list(FORMAL / "bind.f"))
 
 
 def run_bench(bench: str, toplevel: str, test_module: str, parameters=None,

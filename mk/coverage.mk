@@ -1,0 +1,1 @@
+# make coverage: not built yet.

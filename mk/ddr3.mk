@@ -1,0 +1,1 @@
+# ddr3_timing_checker: lint, test and elab.

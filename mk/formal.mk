@@ -1,0 +1,1 @@
+# make formal: not built yet.

@@ -1,0 +1,1 @@
+# make mutants: not built yet.

@@ -78,8 +78,12 @@ Outstanding-read table and ordering checker (``sp_chk_order``)
 --------------------------------------------------------------
 
 One table of OUTSTANDING entries, tagged by id, serves ``ORPHAN_RSP``, ``ID_REUSE``,
-``OUTSTANDING_OVF`` and ``RAW_MISMATCH``. An entry holds: valid (reset 0), id tag, "has
-expectation" and the expected data word. No two valid entries have the same tag.
+``OUTSTANDING_OVF`` and ``RAW_MISMATCH``. An entry holds: valid (reset 0), id tag, the read's
+address (the tapped ``addr`` of its grant), "has expectation", the expected data word and the
+**age** of the write that set the expectation (its position in the write history at the
+read's grant: 0 is the newest granted write, WR_TRACK-1 the oldest kept; 0 when the read has
+no expectation). No two valid entries have the same tag. The address and the age cost
+OUTSTANDING x (ADDR_W + clog2(WR_TRACK)) flops; they feed only the first-fault record.
 
 Write history. The address and data of the last WR_TRACK granted writes, in age order (valid
 bits reset to 0). A granted write enters the history at the end of its E cycle, pushing out
@@ -159,13 +163,37 @@ Status kept by the bank
 * **Event counters**, one per fault, 16 bits, saturating at 0xFFFF, counting cycles in which
   the enabled fault is raised; cleared by CLEAR. A fault in the same cycle as a CLEAR
   counts after the clear: the counter restarts at 1.
-* **First-fault record**: valid, the fault vector, the timestamp, the tapped request id, the
-  tapped response id and the tapped address of the first cycle with any enabled fault since
-  reset or the last CLEAR. A CLEAR in the same cycle as a fault keeps that fault's cycle as
-  the new first. The three port fields are the tap record's, whether or not ``req`` or
-  ``rvalid`` is high in that cycle: for a response fault the address is the request
-  channel's, not the read's (the read's address is in the trace, at its grant). The fault
-  vector says which fields belong to the fault.
+* **First-fault record**: the context of the first cycle with any enabled fault since reset
+  or the last CLEAR. A CLEAR in the same cycle as a fault keeps that fault's cycle as the new
+  first. The record holds both channels' context of that cycle, whatever the fault, so a
+  cycle with a request fault and a response fault keeps both; the fault vector says which
+  fields belong to the fault.
+
+  ================= ============================================================================
+  field             content
+  ================= ============================================================================
+  valid, fault      set; the fault vector of the cycle
+  time              the 64-bit time of the E cycle (:doc:`timebase`)
+  req_id, addr      the tapped request's ``id`` and ``addr`` (the request channel, as tapped,
+                    whether or not ``req`` is high): the context of REQ_UNSTABLE, ID_REUSE,
+                    GNT_TIMEOUT and OUTSTANDING_OVF
+  rsp_id            the tapped response ``id``
+  rsp_valid         the tapped ``rvalid``
+  rsp_hit           ``rvalid`` and the id hit a valid entry at the start of the cycle (the
+                    response answered a tracked read; 0 for ORPHAN_RSP)
+  rsp_exp           ``rsp_hit`` and that entry has an expectation
+  rd_addr           the hit entry's read address when ``rsp_hit``, else 0
+  rdata             the tapped ``rdata`` when ``rsp_valid``, else 0
+  exp_data          the hit entry's expected word when ``rsp_exp``, else 0
+  age               the hit entry's age when ``rsp_exp``, else 0
+  ================= ============================================================================
+
+  For the stale read the instrument hunts (RAW_MISMATCH) the record names the read's
+  address and id, the data of the newest write to that address granted before the read (the
+  expectation), the data the memory returned, and how far back in the history that write
+  was. The entry fields are selected by the one-hot id hit, an AND-OR over the entries in
+  parallel with the mismatch compare, and loaded only under the first-fault enable, so they
+  add no logic behind the fault vector.
 * ``fault_o`` is a flop: the OR of (sticky bits after this cycle's update) AND the
   ``fault_en`` of this cycle's active configuration. After a commit landing at the end of
   cycle X that disables a checker whose sticky bit is set, ``fault_o`` falls in cycle X+2;

@@ -18,6 +18,7 @@ over the instrument's own request/grant slave port.
    sequencer
    shadow
    trace
+   timebase
    registers
    errors
    interfaces

@@ -30,12 +30,12 @@ port             dir  type                 meaning
 ================ ==== ==================== ============================================
 ``tap_i``        in   tap_t                tap record
 ``cfg_i``        in   cfg_t                active configuration
-``cfg_next_i``   in   cfg_t                configuration of the next cycle (assertions only)
-``ts_i``         in   logic [SP_TS_W-1:0]  timestamp of this E cycle
+``ts_i``         in   logic [63:0]         time of this E cycle
 ``clear_i``      in   logic                CLEAR command
 ``sticky_clr_i`` in   logic [5:0]          W1C of ``REG_FAULT_STICKY``
 ``fault_o``      out  logic [5:0]          E enabled fault vector of this cycle
 ``status_o``     out  bank_status_t        F sticky bits, counters, first-fault record
+                                           (fields in :doc:`checkers`)
 ``fault_pin_o``  out  logic                F ``fault_o`` of the top level
 ================ ==== ==================== ============================================
 
@@ -56,14 +56,13 @@ Parameters ``TRIG_STAGES``, ``CNT_W``.
 
 ================ ==== ==================== ============================================
 ``cfg_i``        in   cfg_t                active configuration
-``cfg_next_i``   in   cfg_t                configuration of the next cycle (assertions only)
 ``tap_i``        in   tap_t                tap record
 ``fault_i``      in   logic [5:0]          fault vector
 ``eval_i``       in   logic                armed and no ARM/DISARM this cycle
 ``sw_trig_i``    in   logic                SW_TRIGGER command
 ``arm_i``        in   logic                ARM command (clears the trigger counter)
 ``clear_i``      in   logic                CLEAR command (clears the trigger counter)
-``ts_i``         in   logic [SP_TS_W-1:0]  timestamp
+``ts_i``         in   logic [63:0]         time of this E cycle
 ``fire_o``       out  logic                E this cycle fires
 ``trig_o``       out  logic                F ``trig_o`` of the top level
 ``idle_next_o``  out  logic                E next state is idle
@@ -120,6 +119,9 @@ The buffer reads ``pre_count`` (at a first fire) and ``capture_mode`` (every E c
 never sends one. A read at an index beyond the valid count returns whatever the ring holds
 there (the slave never sends one either).
 
+The buffer takes ``ts_i`` (``logic [63:0]``, the time of this E cycle) and keeps its low
+``SP_TS_W`` bits in each record; ``status_o`` no longer carries a timestamp.
+
 ``sp_trace_ram``
 ----------------
 
@@ -171,9 +173,14 @@ registers and the trace window).
 ``evt_done_i``     in   logic            E DONE entered
 ``evt_landed_i``   in   logic            E commit landed
 ``evt_rejected_i`` in   logic            E commit rejected
+``time_i``         in   logic [63:0]     the time base (REG_TIMESTAMP, error log time)
+``time_load_o``    out  logic            S1 load the time base (REG_TIME_LOAD_HI write)
+``time_value_o``   out  logic [63:0]     S1 the value to load
 ``irq_o``          out  logic            F ``irq_o`` of the top level
 ================== ==== ================ ==================================================
 
-``survey_probe`` wires the units and owns no logic beyond them, except the OR of the fault
-vector that forms ``evt_fault_i``; it checks the parameter set at elaboration (see
+``cmn_timebase`` (common folder) is described in :doc:`timebase`.
+
+``survey_probe`` wires the units and the time base and owns no logic beyond them, except the
+OR of the fault vector that forms ``evt_fault_i``; it checks the parameter set at elaboration (see
 :doc:`overview`) and carries the cross-unit assertions.

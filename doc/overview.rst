@@ -84,7 +84,7 @@ Legality, checked at elaboration (a failed check stops elaboration with a messag
 
 * ``TRACE_DEPTH`` is a power of two, 16 to 32768, and the trace window fits the slave's
   address space (below): with the default ``ADDR_W = 16`` that caps it at 8192.
-* ``1 <= OUTSTANDING <= 2**ID_W``, ``1 <= WR_TRACK``, ``1 <= MAX_GNT_LAT <= 65535``.
+* ``1 <= OUTSTANDING <= 2**ID_W``, ``1 <= WR_TRACK <= 256``, ``1 <= MAX_GNT_LAT <= 65535``.
 * ``ADDR_W``, ``DATA_W``, ``ID_W``, ``TRIG_STAGES`` and ``CNT_W`` equal the package's
   ``SP_`` values, because they size ``cfg_t`` and ``rec_t``. An instance with other widths
   edits those package constants; the package then satisfies the remaining rules:
@@ -102,9 +102,10 @@ What the package's fixed ``cfg_t`` and ``rec_t`` imply for other parameter sets:
   MAX_GNT_LAT stay within the limits above whatever ``ADDR_W`` is.
 * ``stage_count`` is a 4-bit field, hence ``TRIG_STAGES <= 15``.
 * The record is 128 bits only at the default widths. With another width the ring is a
-  behavioural array (there is no macro of that width), which the layout flow refuses above
-  4096 bits; the same holds for TRACE_DEPTH 64 and 128 at the default widths. Such a build
-  simulates but needs a macro of its own before layout.
+  behavioural array (there is no macro of that width), and elaboration stops when it would
+  exceed the 4096 bits the layout flow accepts. At the default widths every legal
+  TRACE_DEPTH maps (see :doc:`trace`).
+* ``WR_TRACK <= 256``: the first-fault record's history age is an 8-bit register field.
 * The parameter registers report ``OUTSTANDING``, ``WR_TRACK``, ``TRIG_STAGES`` and
   ``RECORD_WORDS`` in 8-bit fields, truncated (``OUTSTANDING = 256`` with ``ID_W = 8`` reads
   0).

@@ -5,9 +5,14 @@ Word addresses on the slave port. Registers are 32 bits, zero-extended to ``DATA
 Reserved bits read 0 and are ignored on write. Access: RO read-only, RW read-write,
 W1C write one to clear, WO write-only (reads return 0 without error). Any address not in
 this map is unmapped: a read returns an error response (``RD_UNMAPPED``), a write is
-dropped (``WR_UNMAPPED``). Among them are 0x007-0x00F, 0x013-0x01F, 0x02A-0x02F,
-0x035-0x037, 0x03E-0x03F and 0x042-0x0FF. A register's value is taken in the read's decode
-cycle S1 (see :doc:`protocols`).
+dropped (``WR_UNMAPPED``). Among them are 0x007-0x00F, 0x013-0x01F, 0x02E-0x02F and
+0x044-0x0FF. A register's value is taken in the read's decode cycle S1 (see
+:doc:`protocols`).
+
+Every field of every register has a named position and width in the package
+(``<REGISTER>_<FIELD>_LSB`` and ``_W``, for example the stage block's fault mask at
+``STG_CTRL_FAULT_MASK_LSB``); the slave's read and merge functions and the model use those
+names, and the tables below give the same positions.
 
 Identification and parameters
 -----------------------------
@@ -63,28 +68,60 @@ addr    name                 acc  content
 0x022   REG_TRACE_OLDEST     RO   position of the oldest valid record
 0x023   REG_TRACE_TRIG       RO   [15:0] trigger record index, [31] trigger placed
 0x024   REG_TRACE_WPTR       RO   write pointer (next position written)
-0x025   REG_TIMESTAMP        RO   free-running timestamp, low 32 bits (not cleared by ARM)
+0x025   REG_TIMESTAMP        RO   time base, low 32 bits (``time[31:0]``); the read
+                                  latches ``time[63:32]`` into REG_TIMESTAMP_HI
 0x026   REG_TRIG_COUNT       RO   fires since ARM or CLEAR (saturating)
-0x027   REG_TRIG_TS          RO   timestamp of the last fire, low 32 bits
+0x027   REG_TRIG_TS          RO   time of the last fire, low 32 bits; the read latches the
+                                  high 32 bits into REG_TRIG_TS_HI
 0x028   REG_COMMIT_STATUS    RO   [2:0] commit state (0 NONE, 1 PENDING, 2 LANDED,
                                   3 REJECTED, 4 CANCELLED), [11:8] reason code,
                                   [16] reject error (sticky)
 0x029   REG_COMMIT_COUNT     RO   landed commits (saturating)
+0x02A   REG_TIMESTAMP_HI     RO   ``time[63:32]`` latched by the last REG_TIMESTAMP read
+0x02B   REG_TIME_LOAD_LO     RW   low word of the next time-base load (reset 0)
+0x02C   REG_TIME_LOAD_HI     WO   a write loads {written word, REG_TIME_LOAD_LO} into the
+                                  time base (see :doc:`timebase`)
+0x02D   REG_TRIG_TS_HI       RO   high word latched by the last REG_TRIG_TS read
 0x030   REG_FAULT_STICKY     W1C  [5:0] sticky fault bits
 0x031   REG_FF_INFO          RO   [5:0] first-fault vector, [31] valid
-0x032   REG_FF_TS            RO   first-fault timestamp, low 32 bits
+0x032   REG_FF_TS            RO   first-fault time, low 32 bits; the read latches the
+                                  high 32 bits into REG_FF_TS_HI
 0x033   REG_FF_ID            RO   [7:0] request id, [15:8] response id
-0x034   REG_FF_ADDR          RO   tapped address of the first-fault cycle
+0x034   REG_FF_ADDR          RO   tapped request address of the first-fault cycle
+0x035   REG_FF_TS_HI         RO   high word latched by the last REG_FF_TS read
+0x036   REG_FF_RSP_INFO      RO   [0] a response was tapped in the first-fault cycle,
+                                  [1] it answered a tracked read, [2] that read had an
+                                  expectation, [15:8] the history age of the write that
+                                  set the expectation (0 = newest)
+0x037   REG_FF_RD_ADDR       RO   address of the read the response answered (0 unless
+                                  bit 1 of REG_FF_RSP_INFO)
 0x038+k REG_FAULT_COUNTk     RO   event counter of fault code k (k = 0..5)
+0x03E   REG_FF_RDATA         RO   the response's data (0 unless bit 0 of
+                                  REG_FF_RSP_INFO)
+0x03F   REG_FF_EXP_DATA      RO   the data the read was expected to return (0 unless
+                                  bit 2 of REG_FF_RSP_INFO)
 0x040   REG_SERR_INFO        RO   [2:0] cause of the first logged error, [31:16] count
                                   of logged errors (saturating)
 0x041   REG_SERR_ADDR        RO   address of the first logged error
+0x042   REG_SERR_TS          RO   time of the first logged error (its S1 cycle), low 32
+                                  bits; the read latches the high 32 bits into
+                                  REG_SERR_TS_HI
+0x043   REG_SERR_TS_HI       RO   high word latched by the last REG_SERR_TS read
 ======= ==================== ==== ===================================================
+
+**64-bit values.** The time base and the three times captured from it (trigger, first
+fault, first slave error) are 64 bits wide and read as two words, low word first. Reading a
+low word (in its S1 cycle) copies the high word of the same value, as it stands in that
+cycle, into that value's own high-word latch, and the high-word register reads the latch: a
+low read followed by a high read gives one consistent 64-bit value, also when the low word
+carries into the high word between the two reads. Each latch is reset to 0, is written only
+by its low word's read, and is not touched by CLEAR. The first-fault and slave-error times
+are 0 while their record is empty.
 
 Slave error causes: 1 ``RD_UNMAPPED``, 2 ``RD_TRACE_RUNNING``, 3 ``RD_TRACE_RANGE``,
 4 ``WR_UNMAPPED``, 5 ``WR_READ_ONLY``, 6 ``WR_STAGED_LOCKED``, 7 ``WR_BAD_COMMAND``.
-Writes to RO registers (0x000-0x006, 0x020-0x029, 0x031-0x034, 0x038-0x03D,
-0x040-0x041), to mapped offsets of the active configuration and to the trace window are
+Writes to RO registers (0x000-0x006, 0x020-0x02A, 0x02D, 0x031-0x03F,
+0x040-0x043), to mapped offsets of the active configuration and to the trace window are
 ``WR_READ_ONLY``. The causes are decided in this order: a read-only or writable register
 first, then the staged region, then the active region and the trace window, else unmapped.
 

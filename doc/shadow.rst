@@ -35,7 +35,9 @@ code   reason                         rule
 A disarmed sequencer is idle, so a commit while disarmed lands in its command cycle.
 
 ``cfg_next`` is the configuration active in the next cycle: the staged copy in a landing
-cycle, else the active copy. Units that precompute flags use it.
+cycle, else the active copy. No unit's logic reads it and no other unit has a port for it:
+the assertions that check the landing rule against it sit where both copies are visible, in
+the shadow and at the top.
 
 ``idle_next`` is the latest signal of the E stage (it follows the fault vector through the
 comparators), while whether a commit is ready to land is known from flops and commands

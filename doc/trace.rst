@@ -54,10 +54,10 @@ changes it from the next E cycle on, also in POST.
 
 There is no back-pressure: a record is assembled and captured into the RAM input flops in
 its E cycle and written in the next, every cycle if need be. The write pointer wraps at
-TRACE_DEPTH. The timestamp is a free-running ``TS_W``-bit counter, reset to 0, counting
-every cycle and wrapping at ``2**TS_W``; ARM does not clear it, so the records of successive
-captures stay comparable. A record carries the value of its E cycle; the status registers
-read its low 32 bits.
+TRACE_DEPTH. The record's timestamp is ``time[TS_W-1:0]`` of its E cycle, the low bits of
+the block's 64-bit time base (:doc:`timebase`), which ARM does not clear, so the records of
+successive captures stay comparable; software rebuilds each record's full time from the
+trigger time as :doc:`timebase` describes.
 
 Pre-trigger count
 -----------------
@@ -130,9 +130,22 @@ the macro's pins are flops, or for the chip enables a two-level decode of flops.
 write mask), enables only the addressed bank, and selects the read bank with a registered
 bank index. The macro's read data is only defined in the cycle after a read (its Liberty
 times ``rd_out`` from every clock edge, with no condition on ``ce_in``), so the wrapper keeps
-the last read word in a holding register. Other parameter sets get a behavioural array (the
-small unit-test builds); the layout flow refuses an array above 4096 bits, so with 128-bit
-records only TRACE_DEPTH 16, 32 and multiples of 256 can be laid out. The macro's
+the last read word in a holding register. The wrapper maps every parameter set it accepts onto something the layout flow builds:
+
+======================================= ==================================================
+parameter set                           ring
+======================================= ==================================================
+``WIDTH * DEPTH <= 4096``               a behavioural array of flops (TRACE_DEPTH 16 and 32
+                                        at 128 bits, the small unit-test builds)
+``WIDTH = 128``, ``DEPTH`` 64 or 128    one ``fakeram_256x128``; the address's upper bits
+                                        are tied to 0, so words DEPTH..255 are never used
+``WIDTH = 128``, ``DEPTH >= 256``       ``DEPTH / 256`` macro banks
+anything else                           elaboration stops with a message: no macro of that
+                                        width exists and the flow refuses an array over
+                                        4096 bits
+======================================= ==================================================
+
+So every legal TRACE_DEPTH at the default widths builds through the flow. The macro's
 simulation model is the project's own and lives with the testbench sources; its read data
 is unknown after a write or a cycle without ``ce_in``, so nothing may rely on the macro
 holding it.

@@ -66,7 +66,7 @@ Parameters ``TRIG_STAGES``, ``CNT_W``.
 ``fire_o``       out  logic                E this cycle fires
 ``trig_o``       out  logic                F ``trig_o`` of the top level
 ``idle_next_o``  out  logic                E next state is idle
-``status_o``     out  seq_status_t         F stage, trigger count, trigger timestamp
+``status_o``     out  seq_status_t         F stage, trigger count, trigger time (64 bits)
 ================ ==== ==================== ============================================
 
 ``sp_cfg_shadow``
@@ -102,11 +102,13 @@ Parameters ``TRACE_DEPTH``, ``AUTO_ARM``.
 ``fault_i``      in   logic [5:0]            fault vector
 ``fire_i``       in   logic                  the sequencer fires
 ``stage_i``      in   logic [SP_STAGE_W-1:0] current sequencer stage
+``ts_i``         in   logic [63:0]           time of this E cycle; a record keeps its low
+                                             ``SP_TS_W`` bits
 ``cfg_i``        in   cfg_t                  active configuration
 ``arm_i``        in   logic                  ARM command (wins over a DISARM)
 ``disarm_i``     in   logic                  DISARM command
 ``eval_o``       out  logic                  E PRE or POST and no ARM/DISARM
-``status_o``     out  buf_status_t           F state, counts, positions, timestamp
+``status_o``     out  buf_status_t           F state, counts, positions
 ``done_o``       out  logic                  E DONE is entered at the end of this cycle
 ``rd_req_i``     in   logic                  trace read (slave S1); IDLE or DONE only
 ``rd_index_i``   in   logic [SP_POS_W-1:0]   record index r (0 = oldest)
@@ -118,9 +120,6 @@ The buffer reads ``pre_count`` (at a first fire) and ``capture_mode`` (every E c
 ``cfg_i``. A read request in PRE or POST is dropped, and an assertion reports it: the slave
 never sends one. A read at an index beyond the valid count returns whatever the ring holds
 there (the slave never sends one either).
-
-The buffer takes ``ts_i`` (``logic [63:0]``, the time of this E cycle) and keeps its low
-``SP_TS_W`` bits in each record; ``status_o`` no longer carries a timestamp.
 
 ``sp_trace_ram``
 ----------------
@@ -180,6 +179,26 @@ registers and the trace window).
 ================== ==== ================ ==================================================
 
 ``cmn_timebase`` (common folder) is described in :doc:`timebase`.
+
+Status bundles
+--------------
+
+The packed structs between the units, fields most significant first (``survey_probe_pkg``):
+
+=================== ======================================================================
+struct              fields
+=================== ======================================================================
+``first_fault_t``   ``valid``, ``fault[5:0]``, ``ts[63:0]``, ``req_id[ID_W]``,
+                    ``rsp_id[ID_W]``, ``addr[ADDR_W]``, ``rsp_valid``, ``rsp_hit``,
+                    ``rsp_exp``, ``rd_addr[ADDR_W]``, ``rdata[DATA_W]``,
+                    ``exp_data[DATA_W]``, ``age[7:0]`` (the record of :doc:`checkers`)
+``bank_status_t``   ``sticky[5:0]``, ``count[5:0][15:0]`` (code 5 first), ``first``
+``seq_status_t``    ``stage[SP_STAGE_W]``, ``trig_count[15:0]``, ``trig_ts[63:0]``
+``buf_status_t``    ``state[1:0]``, ``valid_count[15:0]``, ``oldest[15:0]``, ``wptr[15:0]``,
+                    ``trig_index[15:0]``, ``triggered``
+``commit_status_t`` ``state[2:0]``, ``reason[3:0]``, ``reject_err``, ``pending``,
+                    ``land_count[15:0]``
+=================== ======================================================================
 
 ``survey_probe`` wires the units and the time base and owns no logic beyond them, except the
 OR of the fault vector that forms ``evt_fault_i``; it checks the parameter set at elaboration (see

@@ -21,7 +21,7 @@ Block diagram
                                              │ idle_next                      └───────────────────────┘
                                              ▼                                           ▲ readout
    slv_req_i ─► ┌───────────┐ staged writes ┌────────────────────┐                       │
-   slv_gnt_o ◄─ │ SLAVE     │──────────────►│ CONFIG SHADOW      │── active, next ──► all units
+   slv_gnt_o ◄─ │ SLAVE     │──────────────►│ CONFIG SHADOW      │── active ────────► all units
    slv_rsp_o ◄─ │ registers │◄── status ────│ staged + active    │
                 │ readout   │◄──────────────┴────────────────────┴───────────────────────┘
                 └───────────┘
@@ -33,6 +33,10 @@ deasserts it synchronously to ``clk_i``. Every watched-port input and ``trig_i``
 flop with no logic in front of it, and every output is driven by a flop, so there is no
 combinational path from an input port to an output port. The instrument only observes the
 watched port: all its signals are inputs, so nothing it does can stall or alter the port.
+
+Beside the units sits the 64-bit time base ``cmn_timebase`` (:doc:`timebase`), a common piece
+of the project: every time the block reports (record timestamps, trigger time, first-fault
+time, slave error time, ``REG_TIMESTAMP``) is read from it.
 
 Top-level ports
 ---------------

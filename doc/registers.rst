@@ -12,7 +12,12 @@ dropped (``WR_UNMAPPED``). Among them are 0x007-0x00F, 0x013-0x01F, 0x02E-0x02F 
 Every field of every register has a named position and width in the package
 (``<REGISTER>_<FIELD>_LSB`` and ``_W``, for example the stage block's fault mask at
 ``STG_CTRL_FAULT_MASK_LSB``); the slave's read and merge functions and the model use those
-names, and the tables below give the same positions.
+names, and the tables below give the same positions (the names are listed under *Field
+names* at the end of this chapter). ``<REGISTER>`` is the register's name
+without ``REG_`` (the six fault counters share ``FAULT_COUNT``; the configuration and stage
+words keep their ``CFG_`` and ``STG_`` names). A register with one field calls it ``VALUE``.
+``_W`` is the width of the field in the register; a value narrower than its field (a stage
+index, an id) is zero-extended into it.
 
 Identification and parameters
 -----------------------------
@@ -185,3 +190,68 @@ logged ``WR_READ_ONLY``.
 
 The window must fit the slave's address space (``2 * TRACE_BASE <= 2**ADDR_W``): with
 ``ADDR_W = 16`` TRACE_DEPTH is at most 8192 at four words a record.
+
+Field names
+-----------
+
+In register order; ``<REGISTER>_<FIELD>_LSB`` is the lowest bit of each range.
+
+==================== ============================================================================
+register             fields
+==================== ============================================================================
+``MAGIC``            ``VALUE`` [31:0]
+``VERSION``          ``VALUE`` [31:0]
+``PARAM_WIDTHS``     ``ADDR_W`` [7:0], ``DATA_W`` [15:8], ``ID_W`` [23:16], ``CNT_W`` [31:24]
+``PARAM_COUNTS``     ``OUTSTANDING`` [7:0], ``WR_TRACK`` [15:8], ``TRIG_STAGES`` [23:16],
+                     ``RECORD_WORDS`` [31:24]
+``PARAM_DEPTH``      ``VALUE`` [31:0]
+``PARAM_GNT``        ``MAX_GNT_LAT`` [15:0], ``AUTO_ARM`` [16], ``TS_W`` [31:24]
+``PARAM_TRACE_BASE`` ``VALUE`` [31:0]
+``COMMAND``          ``VALUE`` [3:0]
+``IRQ_ENABLE``       ``VALUE`` [5:0]
+``IRQ_PENDING``      ``VALUE`` [5:0]
+``CAPTURE``          ``STATE`` [1:0], ``STAGE`` [11:8], ``TRIGGERED`` [16]
+``TRACE_VALID``      ``VALUE`` [15:0]
+``TRACE_OLDEST``     ``VALUE`` [15:0]
+``TRACE_TRIG``       ``INDEX`` [15:0], ``PLACED`` [31]
+``TRACE_WPTR``       ``VALUE`` [15:0]
+``TIMESTAMP``        ``VALUE`` [31:0]
+``TRIG_COUNT``       ``VALUE`` [15:0]
+``TRIG_TS``          ``VALUE`` [31:0]
+``COMMIT_STATUS``    ``STATE`` [2:0], ``REASON`` [11:8], ``REJECT_ERR`` [16]
+``COMMIT_COUNT``     ``VALUE`` [15:0]
+``TIMESTAMP_HI``     ``VALUE`` [31:0]
+``TIME_LOAD_LO``     ``VALUE`` [31:0]
+``TIME_LOAD_HI``     ``VALUE`` [31:0]
+``TRIG_TS_HI``       ``VALUE`` [31:0]
+``FAULT_STICKY``     ``VALUE`` [5:0]
+``FF_INFO``          ``FAULT`` [5:0], ``VALID`` [31]
+``FF_TS``            ``VALUE`` [31:0]
+``FF_ID``            ``REQ_ID`` [7:0], ``RSP_ID`` [15:8]
+``FF_ADDR``          ``VALUE`` [ADDR_W-1:0]
+``FF_TS_HI``         ``VALUE`` [31:0]
+``FF_RSP_INFO``      ``VALID`` [0], ``HIT`` [1], ``EXP`` [2], ``AGE`` [15:8]
+``FF_RD_ADDR``       ``VALUE`` [ADDR_W-1:0]
+``FAULT_COUNT``      ``VALUE`` [15:0]
+``FF_RDATA``         ``VALUE`` [DATA_W-1:0]
+``FF_EXP_DATA``      ``VALUE`` [DATA_W-1:0]
+``SERR_INFO``        ``CAUSE`` [2:0], ``COUNT`` [31:16]
+``SERR_ADDR``        ``VALUE`` [ADDR_W-1:0]
+``SERR_TS``          ``VALUE`` [31:0]
+``SERR_TS_HI``       ``VALUE`` [31:0]
+``CFG_CTRL``         ``CAPTURE_MODE`` [1:0], ``RAW_WIN_ONLY`` [4], ``FAULT_EN`` [13:8],
+                     ``STAGE_COUNT`` [19:16]
+``CFG_PRE_COUNT``    ``VALUE`` [15:0]
+``CFG_GNT_LIMIT``    ``VALUE`` [15:0]
+``CFG_WIN_LO``       ``VALUE`` [ADDR_W-1:0]
+``CFG_WIN_HI``       ``VALUE`` [ADDR_W-1:0]
+``STG_CTRL``         ``CTRL_MASK`` [6:0], ``CTRL_VALUE`` [14:8], ``FAULT_MASK`` [21:16],
+                     ``RSP_SEL`` [24], ``INVERT`` [25], ``CONSECUTIVE`` [26]
+``STG_REPEAT``       ``VALUE`` [CNT_W-1:0]
+``STG_TIMEOUT``      ``VALUE`` [CNT_W-1:0]
+``STG_ADDR_MASK``    ``VALUE`` [ADDR_W-1:0]
+``STG_ADDR_VALUE``   ``VALUE`` [ADDR_W-1:0]
+``STG_DATA_MASK``    ``VALUE`` [DATA_W-1:0]
+``STG_DATA_VALUE``   ``VALUE`` [DATA_W-1:0]
+``STG_ID``           ``ID_MASK`` [ID_W-1:0], ``ID_VALUE`` [ID_W+7:8]
+==================== ============================================================================

@@ -75,8 +75,8 @@ Fire
 ----
 
 A fire pulses ``trig_o`` (a flop, in the W cycle), adds one to the trigger counter (16 bits,
-saturating; cleared by ARM and by CLEAR), latches the timestamp of its E cycle into the
-trigger timestamp, sets the record's trigger mark, and goes to the trace buffer. After a
+saturating; cleared by ARM and by CLEAR), latches the 64-bit time of its E cycle into the
+trigger time (kept across ARM and CLEAR), sets the record's trigger mark, and goes to the trace buffer. After a
 fire the sequencer is idle and keeps evaluating while armed: later fires are marked and
 counted, and the first fire after ARM places the capture window.
 

@@ -14,7 +14,8 @@ the ``time`` of the cycle the event is evaluated in:
 value                       cycle whose ``time`` it holds
 =========================== =================================================================
 record timestamp            the record's E cycle; the record keeps ``time[SP_TS_W-1:0]``
-trigger time                the E cycle of the fire (the last fire since ARM or CLEAR)
+trigger time                the E cycle of the last fire (0 before the first one after reset;
+                            ARM and CLEAR keep it)
 first-fault time            the E cycle of the first fault
 slave error time            the S1 cycle of the first logged error
 REG_TIMESTAMP read          the read's S1 cycle

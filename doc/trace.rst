@@ -137,17 +137,19 @@ parameter set                           ring
 ======================================= ==================================================
 ``WIDTH * DEPTH <= 4096``               a behavioural array of flops (TRACE_DEPTH 16 and 32
                                         at 128 bits, the small unit-test builds)
-``WIDTH = 128``, ``DEPTH`` 64 or 128    one ``fakeram_256x128``; the address's upper bits
-                                        are tied to 0, so words DEPTH..255 are never used
+``WIDTH = 128``, ``DEPTH`` below 256    one ``fakeram_256x128`` (TRACE_DEPTH 64 and 128);
+(and above 4096 bits)                   the address's upper bits are tied to 0, so words
+                                        DEPTH..255 are never used
 ``WIDTH = 128``, ``DEPTH >= 256``       ``DEPTH / 256`` macro banks
 anything else                           elaboration stops with a message: no macro of that
                                         width exists and the flow refuses an array over
                                         4096 bits
 ======================================= ==================================================
 
-So every legal TRACE_DEPTH at the default widths builds through the flow. The macro's
-simulation model is the project's own and lives with the testbench sources; its read data
-is unknown after a write or a cycle without ``ce_in``, so nothing may rely on the macro
+So every legal TRACE_DEPTH at the default widths builds through the flow; ``make elab``
+checks the design at the default depth (four banks) and at TRACE_DEPTH 64 (one macro). The
+macro's simulation model is the project's own and lives with the testbench sources; its read
+data is unknown after a write or a cycle without ``ce_in``, so nothing may rely on the macro
 holding it.
 
 Readout and the single port

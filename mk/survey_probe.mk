@@ -33,6 +33,14 @@ lint-survey_probe: tools-lint
 test-survey_probe: tools-test
 	$(PYTHON) -m pytest -q tests
 
+# Elaborated at the default depth (four macro banks) and at TRACE_DEPTH 64 (one macro with its
+# upper address bits tied to 0), so that both RAM mappings pass the same checks.
+SP_ELAB_DEPTHS := default 64
+
 elab-survey_probe: tools-elab
 	@mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/yosys.log -p 'read_slang --top $(SP_TOP) --blackboxed-module fakeram_256x128 $(SP_RTL_SRC) $(SP_MODEL_SRC); tcl flow/elab.tcl'
+	@for depth in $(SP_ELAB_DEPTHS); do \
+	  if [ $$depth = default ]; then override=; else override="-G TRACE_DEPTH=$$depth"; fi; \
+	  echo "elab survey_probe, TRACE_DEPTH $$depth"; \
+	  yosys -q -l $(BUILD)/elab/yosys_$$depth.log -p "read_slang --top $(SP_TOP) $$override --blackboxed-module fakeram_256x128 $(SP_RTL_SRC) $(SP_MODEL_SRC); tcl flow/elab.tcl" || exit 1; \
+	done

@@ -268,6 +268,13 @@ module sp_cfg_shadow
   assert property (!landed_o |-> next_o == active_q);
   a_next_is_staged :
   assert property (landed_o |-> next_o == staged_q);
+  // next_o is the configuration of the next cycle, and it differs from the active copy only in
+  // an idle_next cycle: the contract every unit relies on, checked here where both copies are
+  // visible, since no unit reads next_o.
+  a_next_is_next :
+  assert property (1'b1 |=> active_q == $past(next_o));
+  a_next_only_idle :
+  assert property (!idle_next_i |-> next_o == active_q);
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -13,12 +13,10 @@ module sp_checker_bank
     input  tap_t                             tap_i,
     // verilator lint_off UNUSEDSIGNAL
     // The bank reads the fault enables, the grant-latency limit and the history scope of the
-    // active configuration. The next cycle's configuration is read only by the assertion on
-    // its contract: the grant-latency check compares flops, off the commit decision's path.
+    // active configuration.
     input  cfg_t                             cfg_i,
-    input  cfg_t                             cfg_next_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic         [      SP_TS_W-1:0] ts_i,
+    input  logic         [    SP_TIME_W-1:0] ts_i,
     input  logic                             clear_i,
     input  logic         [SP_NUM_FAULTS-1:0] sticky_clr_i,
     output logic         [SP_NUM_FAULTS-1:0] fault_o,
@@ -29,8 +27,8 @@ module sp_checker_bank
   if ((OUTSTANDING < 1) || (OUTSTANDING > 2 ** SP_ID_W)) begin : gen_bad_outstanding
     $fatal(1, "sp_checker_bank: OUTSTANDING must be 1 to 2**SP_ID_W");
   end
-  if (WR_TRACK < 1) begin : gen_bad_wr_track
-    $fatal(1, "sp_checker_bank: WR_TRACK must be at least 1");
+  if ((WR_TRACK < 1) || (WR_TRACK > 2 ** SP_AGE_W)) begin : gen_bad_wr_track
+    $fatal(1, "sp_checker_bank: WR_TRACK must be 1 to 256 (8-bit history age)");
   end
   if ((MAX_GNT_LAT < 1) || (MAX_GNT_LAT > 65535)) begin : gen_bad_max_gnt_lat
     $fatal(1, "sp_checker_bank: MAX_GNT_LAT must be 1 to 65535");
@@ -42,6 +40,11 @@ module sp_checker_bank
   // Checkers
   // ---------------------------------------------------------------------------------------------
   logic [SP_NUM_FAULTS-1:0] raw_fault;
+  logic                     rsp_hit;
+  logic                     rsp_exp;
+  logic [    SP_ADDR_W-1:0] rsp_rd_addr;
+  logic [    SP_DATA_W-1:0] rsp_exp_data;
+  logic [     SP_AGE_W-1:0] rsp_age;
 
   sp_chk_req_stable u_req_stable (
       .clk_i  (clk_i),
@@ -72,7 +75,12 @@ module sp_checker_bank
       .orphan_o      (raw_fault[FAULT_ORPHAN_RSP]),
       .reuse_o       (raw_fault[FAULT_ID_REUSE]),
       .overflow_o    (raw_fault[FAULT_OUTSTANDING_OVF]),
-      .mismatch_o    (raw_fault[FAULT_RAW_MISMATCH])
+      .mismatch_o    (raw_fault[FAULT_RAW_MISMATCH]),
+      .rsp_hit_o     (rsp_hit),
+      .rsp_exp_o     (rsp_exp),
+      .rsp_rd_addr_o (rsp_rd_addr),
+      .rsp_exp_data_o(rsp_exp_data),
+      .rsp_age_o     (rsp_age)
   );
 
   // A disabled checker keeps its state and only stops reporting.
@@ -88,6 +96,8 @@ module sp_checker_bank
   logic         [SP_NUM_FAULTS-1:0][SP_EVT_W-1:0] count_d;
   first_fault_t                                   first_q;
   first_fault_t                                   first_d;
+  first_fault_t                                   first_seen;  // this cycle's context
+  logic                                           first_load;
   logic                                           any_fault;
 
   assign any_fault  = |fault_o;
@@ -104,17 +114,27 @@ module sp_checker_bank
     end
   end
 
+  // The record of this cycle is assembled from the tap flops, the time and the order checker's
+  // entry select, none of which waits for the fault vector; the vector only enables the load.
   always_comb begin
-    first_d = clear_i ? '0 : first_q;
-    if (any_fault && (clear_i || !first_q.valid)) begin
-      first_d.valid  = 1'b1;
-      first_d.fault  = fault_o;
-      first_d.ts     = ts_i;
-      first_d.req_id = tap_i.id;
-      first_d.rsp_id = tap_i.rsp_id;
-      first_d.addr   = tap_i.addr;
-    end
+    first_seen           = '0;
+    first_seen.valid     = 1'b1;
+    first_seen.fault     = fault_o;
+    first_seen.ts        = ts_i;
+    first_seen.req_id    = tap_i.id;
+    first_seen.rsp_id    = tap_i.rsp_id;
+    first_seen.addr      = tap_i.addr;
+    first_seen.rsp_valid = tap_i.rvalid;
+    first_seen.rsp_hit   = rsp_hit;
+    first_seen.rsp_exp   = rsp_exp;
+    first_seen.rd_addr   = rsp_rd_addr;
+    first_seen.rdata     = tap_i.rvalid ? tap_i.rdata : '0;
+    first_seen.exp_data  = rsp_exp_data;
+    first_seen.age       = rsp_age;
   end
+
+  assign first_load = any_fault && (clear_i || !first_q.valid);
+  assign first_d    = first_load ? first_seen : (clear_i ? '0 : first_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -143,11 +163,6 @@ module sp_checker_bank
   default clocking @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
-
-  // The next cycle's configuration is the one active in the next cycle, so every check that
-  // reads the active copy sees a commit from the first cycle after its landing.
-  a_cfg_next_is_next :
-  assert property (1'b1 |=> cfg_i == $past(cfg_next_i));
 
   // Only enabled faults leave the bank.
   a_fault_enabled :
@@ -199,21 +214,63 @@ module sp_checker_bank
   assert property (first_q.valid |-> (first_q.fault != '0));
   a_first_held :
   assert property (first_q.valid && !clear_i |=> $stable(first_q));
-  // The record a first fault leaves, assembled here from the cycle's inputs.
-  first_fault_t first_seen;
-  always_comb begin
-    first_seen        = '0;
-    first_seen.valid  = 1'b1;
-    first_seen.fault  = fault_o;
-    first_seen.ts     = ts_i;
-    first_seen.req_id = tap_i.id;
-    first_seen.rsp_id = tap_i.rsp_id;
-    first_seen.addr   = tap_i.addr;
-  end
+  // The record a first fault leaves: the cycle's context, taken field by field from the inputs
+  // (the response data only with rvalid).
+  localparam int unsigned ContextW = SP_NUM_FAULTS + SP_TIME_W + 2 * SP_ID_W + 2 * SP_ADDR_W
+                                     + 2 * SP_DATA_W + 3 + SP_AGE_W;
+  logic [ContextW-1:0] context_now;
+  logic [ContextW-1:0] context_kept;
+  assign context_now = {
+    fault_o,
+    ts_i,
+    tap_i.id,
+    tap_i.rsp_id,
+    tap_i.addr,
+    tap_i.rvalid,
+    rsp_hit,
+    rsp_exp,
+    rsp_rd_addr,
+    tap_i.rvalid ? tap_i.rdata : '0,
+    rsp_exp_data,
+    rsp_age
+  };
+  assign context_kept = {
+    first_q.fault,
+    first_q.ts,
+    first_q.req_id,
+    first_q.rsp_id,
+    first_q.addr,
+    first_q.rsp_valid,
+    first_q.rsp_hit,
+    first_q.rsp_exp,
+    first_q.rd_addr,
+    first_q.rdata,
+    first_q.exp_data,
+    first_q.age
+  };
   a_first_captures :
-  assert property (any_fault && (clear_i || !first_q.valid) |=> first_q == $past(first_seen));
+  assert property (any_fault && (clear_i || !first_q.valid) |=>
+      first_q.valid && (context_kept == $past(
+      context_now
+  )));
   a_first_cleared :
-  assert property (clear_i && !any_fault |=> !first_q.valid);
+  assert property (clear_i && !any_fault |=> first_q == '0);
+  // The record's response fields: the flags nest, and each field is zero when its flag is low;
+  // an empty record is all zero.
+  a_first_flags_nest :
+  assert property ((!first_q.rsp_exp || first_q.rsp_hit) && (!first_q.rsp_hit || first_q.rsp_valid));
+  a_first_rdata_zero :
+  assert property (!first_q.rsp_valid |-> first_q.rdata == '0);
+  a_first_rd_addr_zero :
+  assert property (!first_q.rsp_hit |-> first_q.rd_addr == '0);
+  a_first_exp_zero :
+  assert property (!first_q.rsp_exp |-> (first_q.exp_data == '0) && (first_q.age == '0));
+  a_first_empty_zero :
+  assert property (!first_q.valid |-> first_q == '0);
+  // A RAW_MISMATCH first fault names a read with an expectation that differs from the data.
+  a_first_mismatch_context :
+  assert property (first_q.valid && first_q.fault[FAULT_RAW_MISMATCH] |->
+      first_q.rsp_exp && (first_q.exp_data != first_q.rdata));
 
   // The fault pin is the enabled sticky state after the update.
   a_pin_follows_sticky :

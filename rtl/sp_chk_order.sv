@@ -1,6 +1,7 @@
 // sp_chk_order: the outstanding-read table (tagged by id) and the write history behind the
 // orphan, id-reuse, overflow and read-after-write checks. A read's expectation is fixed at its
-// grant from the newest matching write and checked at its response.
+// grant from the newest matching write and checked at its response; the entry the response hits
+// also gives the first-fault record the read's address, expectation and history age.
 
 module sp_chk_order
   import survey_probe_pkg::*;
@@ -8,18 +9,34 @@ module sp_chk_order
     parameter int unsigned OUTSTANDING = SP_OUTSTANDING,
     parameter int unsigned WR_TRACK    = SP_WR_TRACK
 ) (
-    input  logic clk_i,
-    input  logic rst_ni,
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
     // verilator lint_off UNUSEDSIGNAL
     // The checks do not use the trigger input or the response window bits of the tap record.
-    input  tap_t tap_i,
+    input  tap_t                 tap_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic raw_win_only_i,
-    output logic orphan_o,
-    output logic reuse_o,
-    output logic overflow_o,
-    output logic mismatch_o
+    input  logic                 raw_win_only_i,
+    output logic                 orphan_o,
+    output logic                 reuse_o,
+    output logic                 overflow_o,
+    output logic                 mismatch_o,
+    // Context of this cycle's response for the first-fault record (zero when its flag is low).
+    output logic                 rsp_hit_o,
+    output logic                 rsp_exp_o,
+    output logic [SP_ADDR_W-1:0] rsp_rd_addr_o,
+    output logic [SP_DATA_W-1:0] rsp_exp_data_o,
+    output logic [ SP_AGE_W-1:0] rsp_age_o
 );
+
+  if ((OUTSTANDING < 1) || (OUTSTANDING > 2 ** SP_ID_W)) begin : gen_bad_outstanding
+    $fatal(1, "sp_chk_order: OUTSTANDING must be 1 to 2**SP_ID_W");
+  end
+  // The history age is an 8-bit field of the first-fault record.
+  if ((WR_TRACK < 1) || (WR_TRACK > 2 ** SP_AGE_W)) begin : gen_bad_wr_track
+    $fatal(1, "sp_chk_order: WR_TRACK must be 1 to 256");
+  end
+
+  localparam int unsigned AgeW = (WR_TRACK > 1) ? $clog2(WR_TRACK) : 1;
 
   // ---------------------------------------------------------------------------------------------
   // Write history, entry 0 newest: a granted write shifts in at the end of its E cycle.
@@ -67,6 +84,7 @@ module sp_chk_order
   logic [ WR_TRACK-1:0] hist_sel;
   logic                 exp_valid;
   logic [SP_DATA_W-1:0] exp_data;
+  logic [     AgeW-1:0] exp_age;
 
   always_comb begin
     for (int age = 0; age < WR_TRACK; age++) begin
@@ -81,10 +99,13 @@ module sp_chk_order
     end
   end
 
+  // The selected entry's data and its age (an encode of the one-hot select, 0 without a hit).
   always_comb begin
     exp_data = '0;
+    exp_age  = '0;
     for (int age = 0; age < WR_TRACK; age++) begin
       exp_data = exp_data | ({SP_DATA_W{hist_sel[age]}} & hist_data_q[age]);
+      exp_age  = exp_age | ({AgeW{hist_sel[age]}} & AgeW'(age));
     end
   end
 
@@ -98,6 +119,10 @@ module sp_chk_order
   logic [OUTSTANDING-1:0]                ent_has_exp_q;
   logic [OUTSTANDING-1:0][  SP_ID_W-1:0] ent_tag_q;
   logic [OUTSTANDING-1:0][SP_DATA_W-1:0] ent_exp_q;
+  // The read's address and the age of the write behind its expectation feed only the
+  // first-fault record.
+  logic [OUTSTANDING-1:0][SP_ADDR_W-1:0] ent_addr_q;
+  logic [OUTSTANDING-1:0][     AgeW-1:0] ent_age_q;
 
   logic                                  rd_grant;
   logic [OUTSTANDING-1:0]                rsp_hit;
@@ -122,6 +147,32 @@ module sp_chk_order
 
   assign orphan_o   = tap_i.rvalid && !(|rsp_hit);
   assign mismatch_o = |(rsp_hit & rsp_differs);
+
+  // The hit entry's fields for the first-fault record: an AND-OR over the entries by the one-hot
+  // hit, in parallel with the mismatch compare and never behind it.
+  logic [OUTSTANDING-1:0] rsp_exp_hit;
+  logic [  SP_ADDR_W-1:0] rsp_rd_addr;
+  logic [  SP_DATA_W-1:0] rsp_exp_data;
+  logic [       AgeW-1:0] rsp_age;
+
+  assign rsp_exp_hit = rsp_hit & ent_has_exp_q;
+
+  always_comb begin
+    rsp_rd_addr  = '0;
+    rsp_exp_data = '0;
+    rsp_age      = '0;
+    for (int entry = 0; entry < OUTSTANDING; entry++) begin
+      rsp_rd_addr  = rsp_rd_addr | ({SP_ADDR_W{rsp_hit[entry]}} & ent_addr_q[entry]);
+      rsp_exp_data = rsp_exp_data | ({SP_DATA_W{rsp_exp_hit[entry]}} & ent_exp_q[entry]);
+      rsp_age      = rsp_age | ({AgeW{rsp_exp_hit[entry]}} & ent_age_q[entry]);
+    end
+  end
+
+  assign rsp_hit_o      = |rsp_hit;
+  assign rsp_exp_o      = |rsp_exp_hit;
+  assign rsp_rd_addr_o  = rsp_rd_addr;
+  assign rsp_exp_data_o = rsp_exp_data;
+  assign rsp_age_o      = SP_AGE_W'(rsp_age);
 
   // Grant of a read: the retiring entry is free first, so reuse needs a hit that stays.
   always_comb begin
@@ -174,8 +225,10 @@ module sp_chk_order
   always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < OUTSTANDING; entry++) begin
       if (ent_write[entry]) begin
-        ent_tag_q[entry] <= tap_i.id;
-        ent_exp_q[entry] <= exp_data;
+        ent_tag_q[entry]  <= tap_i.id;
+        ent_exp_q[entry]  <= exp_data;
+        ent_addr_q[entry] <= tap_i.addr;
+        ent_age_q[entry]  <= exp_age;
       end
     end
   end
@@ -245,20 +298,27 @@ module sp_chk_order
   // so the last hit kept is the newest one. The priority select must agree with it.
   logic                 ref_exp_valid;
   logic [SP_DATA_W-1:0] ref_exp_data;
+  logic [     AgeW-1:0] ref_exp_age;
   always_comb begin
     ref_exp_valid = 1'b0;
     ref_exp_data  = '0;
+    ref_exp_age   = '0;
     for (int age = WR_TRACK - 1; age >= 0; age--) begin
       if (hist_valid_q[age] && (hist_addr_q[age] == tap_i.addr)) begin
         ref_exp_valid = 1'b1;
         ref_exp_data  = hist_data_q[age];
+        ref_exp_age   = AgeW'(age);
       end
     end
   end
   a_hist_sel_onehot :
   assert property ($onehot0(hist_sel) && ((|hist_sel) == exp_valid));
   a_ref_lookup :
-  assert property ((exp_valid == ref_exp_valid) && (exp_data == ref_exp_data));
+  assert property ((exp_valid == ref_exp_valid) && (exp_data == ref_exp_data)
+                   && (exp_age == ref_exp_age));
+  // The age of a hit names an entry of the history; without a hit it is 0.
+  a_age_in_history :
+  assert property (32'(exp_age) < WR_TRACK && (exp_valid || (exp_age == '0)));
 
   // Reference table, kept per id from the handshakes alone (no entries, no tags). The four
   // faults follow from it by the specification's rules, and the entry table must hold exactly
@@ -268,6 +328,8 @@ module sp_chk_order
   logic [NumIds-1:0]                ref_stay;
   logic [NumIds-1:0]                ref_has_q;
   logic [NumIds-1:0][SP_DATA_W-1:0] ref_exp_q;
+  logic [NumIds-1:0][SP_ADDR_W-1:0] ref_addr_q;
+  logic [NumIds-1:0][     AgeW-1:0] ref_age_q;
   logic                             ref_orphan;
   logic                             ref_reuse;
   logic                             ref_overflow;
@@ -301,8 +363,10 @@ module sp_chk_order
 
   always_ff @(posedge clk_i) begin
     if (ref_track) begin
-      ref_has_q[tap_i.id] <= ref_exp_valid;
-      ref_exp_q[tap_i.id] <= ref_exp_data;
+      ref_has_q[tap_i.id]  <= ref_exp_valid;
+      ref_exp_q[tap_i.id]  <= ref_exp_data;
+      ref_addr_q[tap_i.id] <= tap_i.addr;
+      ref_age_q[tap_i.id]  <= ref_exp_age;
     end
   end
 
@@ -314,6 +378,24 @@ module sp_chk_order
   assert property (overflow_o == ref_overflow);
   a_ref_mismatch :
   assert property (mismatch_o == ref_mismatch);
+
+  // First-fault context against the reference table: the response's read address when it hits
+  // a tracked read, the expectation and its age when that read has one, zero otherwise.
+  logic ref_hit;
+  logic ref_exp;
+  assign ref_hit = tap_i.rvalid && ref_out_q[tap_i.rsp_id];
+  assign ref_exp = ref_hit && ref_has_q[tap_i.rsp_id];
+  a_ref_rsp_hit :
+  assert property (rsp_hit_o == ref_hit && rsp_exp_o == ref_exp);
+  a_ref_rd_addr :
+  assert property (rsp_rd_addr_o == (ref_hit ? ref_addr_q[tap_i.rsp_id] : '0));
+  a_ref_exp_data :
+  assert property (rsp_exp_data_o == (ref_exp ? ref_exp_q[tap_i.rsp_id] : '0));
+  a_ref_age :
+  assert property (rsp_age_o == (ref_exp ? SP_AGE_W'(ref_age_q[tap_i.rsp_id]) : '0));
+  // The flags nest: an expectation needs a hit, a hit needs a response.
+  a_rsp_flags_nest :
+  assert property ((!rsp_exp_o || rsp_hit_o) && (!rsp_hit_o || tap_i.rvalid));
   for (genvar id_idx = 0; id_idx < NumIds; id_idx++) begin : gen_ref_table
     logic held;
     always_comb begin

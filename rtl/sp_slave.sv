@@ -1,6 +1,7 @@
 // sp_slave: register file and trace readout on a request/grant slave port.
 // Four-stage read pipeline (S0 request flops, S1 decode, S2 RAM, S3 word select), posted
-// writes acting in S1, the slave error log and the interrupt controller.
+// writes acting in S1, the slave error log, the interrupt controller and the time-base load and
+// high-word latches. Every register field sits at its named position of the package.
 
 module sp_slave
   import survey_probe_pkg::*;
@@ -49,6 +50,9 @@ module sp_slave
     input  logic                               evt_done_i,
     input  logic                               evt_landed_i,
     input  logic                               evt_rejected_i,
+    input  logic           [    SP_TIME_W-1:0] time_i,
+    output logic                               time_load_o,
+    output logic           [    SP_TIME_W-1:0] time_value_o,
     output logic                               irq_o
 );
 
@@ -86,7 +90,11 @@ module sp_slave
   if ($bits(slv_rsp_o.rdata) != DATA_W || $bits(slv_rsp_o.id) != ID_W) begin : gen_bad_rsp_t
     $fatal(1, "sp_slave: slv_rsp_t field widths do not match DATA_W, ID_W");
   end
-  if (DATA_W < SP_REG_W || ID_W > 8 || ADDR_W > 32) begin : gen_bad_reg_fit
+  // A 64-bit value reads as a low and a high register word.
+  if (SP_TIME_W != TIMESTAMP_VALUE_W + TIMESTAMP_HI_VALUE_W) begin : gen_bad_time_split
+    $fatal(1, "sp_slave: the time base must split into REG_TIMESTAMP and REG_TIMESTAMP_HI");
+  end
+  if (DATA_W < SP_REG_W || ID_W > FF_ID_REQ_ID_W || ADDR_W > 32) begin : gen_bad_reg_fit
     $fatal(1, "sp_slave: registers need DATA_W >= 32, ID_W <= 8 and ADDR_W <= 32");
   end
   if ((TRACE_DEPTH & (TRACE_DEPTH - 1)) != 0 || TRACE_DEPTH < 16) begin : gen_bad_depth
@@ -142,36 +150,44 @@ module sp_slave
     if (cfg_is_global(offset)) begin
       case (offset)
         CfgOffW'(CFG_CTRL): begin
-          value[1:0] = cfg.capture_mode;
-          value[4] = cfg.raw_win_only;
-          value[13:8] = cfg.fault_en;
-          value[19:16] = cfg.stage_count;
+          value[CFG_CTRL_CAPTURE_MODE_LSB+:CFG_CTRL_CAPTURE_MODE_W] = cfg.capture_mode;
+          value[CFG_CTRL_RAW_WIN_ONLY_LSB+:CFG_CTRL_RAW_WIN_ONLY_W] = cfg.raw_win_only;
+          value[CFG_CTRL_FAULT_EN_LSB+:CFG_CTRL_FAULT_EN_W] = cfg.fault_en;
+          value[CFG_CTRL_STAGE_COUNT_LSB+:CFG_CTRL_STAGE_COUNT_W] = cfg.stage_count;
         end
-        CfgOffW'(CFG_PRE_COUNT): value[15:0] = cfg.pre_count;
-        CfgOffW'(CFG_GNT_LIMIT): value[15:0] = cfg.gnt_limit;
-        CfgOffW'(CFG_WIN_LO): value[SP_ADDR_W-1:0] = cfg.win_lo;
-        CfgOffW'(CFG_WIN_HI): value[SP_ADDR_W-1:0] = cfg.win_hi;
+        CfgOffW'(CFG_PRE_COUNT):
+        value[CFG_PRE_COUNT_VALUE_LSB+:CFG_PRE_COUNT_VALUE_W] = cfg.pre_count;
+        CfgOffW'(CFG_GNT_LIMIT):
+        value[CFG_GNT_LIMIT_VALUE_LSB+:CFG_GNT_LIMIT_VALUE_W] = cfg.gnt_limit;
+        CfgOffW'(CFG_WIN_LO): value[CFG_WIN_LO_VALUE_LSB+:CFG_WIN_LO_VALUE_W] = cfg.win_lo;
+        CfgOffW'(CFG_WIN_HI): value[CFG_WIN_HI_VALUE_LSB+:CFG_WIN_HI_VALUE_W] = cfg.win_hi;
         default: value = '0;
       endcase
     end else begin
       case (word)
         StgWordW'(STG_CTRL): begin
-          value[6:0] = stage_cfg.ctrl_mask;
-          value[14:8] = stage_cfg.ctrl_value;
-          value[21:16] = stage_cfg.fault_mask;
-          value[24] = stage_cfg.rsp_sel;
-          value[25] = stage_cfg.invert;
-          value[26] = stage_cfg.consecutive;
+          value[STG_CTRL_CTRL_MASK_LSB+:STG_CTRL_CTRL_MASK_W] = stage_cfg.ctrl_mask;
+          value[STG_CTRL_CTRL_VALUE_LSB+:STG_CTRL_CTRL_VALUE_W] = stage_cfg.ctrl_value;
+          value[STG_CTRL_FAULT_MASK_LSB+:STG_CTRL_FAULT_MASK_W] = stage_cfg.fault_mask;
+          value[STG_CTRL_RSP_SEL_LSB+:STG_CTRL_RSP_SEL_W] = stage_cfg.rsp_sel;
+          value[STG_CTRL_INVERT_LSB+:STG_CTRL_INVERT_W] = stage_cfg.invert;
+          value[STG_CTRL_CONSECUTIVE_LSB+:STG_CTRL_CONSECUTIVE_W] = stage_cfg.consecutive;
         end
-        StgWordW'(STG_REPEAT): value[SP_CNT_W-1:0] = stage_cfg.repeat_count;
-        StgWordW'(STG_TIMEOUT): value[SP_CNT_W-1:0] = stage_cfg.timeout;
-        StgWordW'(STG_ADDR_MASK): value[SP_ADDR_W-1:0] = stage_cfg.addr_mask;
-        StgWordW'(STG_ADDR_VALUE): value[SP_ADDR_W-1:0] = stage_cfg.addr_value;
-        StgWordW'(STG_DATA_MASK): value[SP_DATA_W-1:0] = stage_cfg.data_mask;
-        StgWordW'(STG_DATA_VALUE): value[SP_DATA_W-1:0] = stage_cfg.data_value;
+        StgWordW'(STG_REPEAT):
+        value[STG_REPEAT_VALUE_LSB+:STG_REPEAT_VALUE_W] = stage_cfg.repeat_count;
+        StgWordW'(STG_TIMEOUT):
+        value[STG_TIMEOUT_VALUE_LSB+:STG_TIMEOUT_VALUE_W] = stage_cfg.timeout;
+        StgWordW'(STG_ADDR_MASK):
+        value[STG_ADDR_MASK_VALUE_LSB+:STG_ADDR_MASK_VALUE_W] = stage_cfg.addr_mask;
+        StgWordW'(STG_ADDR_VALUE):
+        value[STG_ADDR_VALUE_VALUE_LSB+:STG_ADDR_VALUE_VALUE_W] = stage_cfg.addr_value;
+        StgWordW'(STG_DATA_MASK):
+        value[STG_DATA_MASK_VALUE_LSB+:STG_DATA_MASK_VALUE_W] = stage_cfg.data_mask;
+        StgWordW'(STG_DATA_VALUE):
+        value[STG_DATA_VALUE_VALUE_LSB+:STG_DATA_VALUE_VALUE_W] = stage_cfg.data_value;
         StgWordW'(STG_ID): begin
-          value[SP_ID_W-1:0] = stage_cfg.id_mask;
-          value[SP_ID_W+7:8] = stage_cfg.id_value;
+          value[STG_ID_ID_MASK_LSB+:STG_ID_ID_MASK_W]   = stage_cfg.id_mask;
+          value[STG_ID_ID_VALUE_LSB+:STG_ID_ID_VALUE_W] = stage_cfg.id_value;
         end
         default: value = '0;
       endcase
@@ -189,15 +205,18 @@ module sp_slave
     if (cfg_is_global(offset)) begin
       case (offset)
         CfgOffW'(CFG_CTRL): begin
-          merged.capture_mode = capture_mode_e'(wdata[1:0]);
-          merged.raw_win_only = wdata[4];
-          merged.fault_en = wdata[13:8];
-          merged.stage_count = wdata[19:16];
+          merged.capture_mode =
+              capture_mode_e'(wdata[CFG_CTRL_CAPTURE_MODE_LSB+:CFG_CTRL_CAPTURE_MODE_W]);
+          merged.raw_win_only = wdata[CFG_CTRL_RAW_WIN_ONLY_LSB+:CFG_CTRL_RAW_WIN_ONLY_W];
+          merged.fault_en = wdata[CFG_CTRL_FAULT_EN_LSB+:CFG_CTRL_FAULT_EN_W];
+          merged.stage_count = wdata[CFG_CTRL_STAGE_COUNT_LSB+:CFG_CTRL_STAGE_COUNT_W];
         end
-        CfgOffW'(CFG_PRE_COUNT): merged.pre_count = wdata[15:0];
-        CfgOffW'(CFG_GNT_LIMIT): merged.gnt_limit = wdata[15:0];
-        CfgOffW'(CFG_WIN_LO): merged.win_lo = wdata[SP_ADDR_W-1:0];
-        CfgOffW'(CFG_WIN_HI): merged.win_hi = wdata[SP_ADDR_W-1:0];
+        CfgOffW'(CFG_PRE_COUNT):
+        merged.pre_count = wdata[CFG_PRE_COUNT_VALUE_LSB+:CFG_PRE_COUNT_VALUE_W];
+        CfgOffW'(CFG_GNT_LIMIT):
+        merged.gnt_limit = wdata[CFG_GNT_LIMIT_VALUE_LSB+:CFG_GNT_LIMIT_VALUE_W];
+        CfgOffW'(CFG_WIN_LO): merged.win_lo = wdata[CFG_WIN_LO_VALUE_LSB+:CFG_WIN_LO_VALUE_W];
+        CfgOffW'(CFG_WIN_HI): merged.win_hi = wdata[CFG_WIN_HI_VALUE_LSB+:CFG_WIN_HI_VALUE_W];
         default: merged = cfg;
       endcase
     end else begin
@@ -205,22 +224,36 @@ module sp_slave
         if (cfg_is_stage(offset, stage_idx)) begin
           case (word)
             StgWordW'(STG_CTRL): begin
-              merged.stage[stage_idx].ctrl_mask = wdata[6:0];
-              merged.stage[stage_idx].ctrl_value = wdata[14:8];
-              merged.stage[stage_idx].fault_mask = wdata[21:16];
-              merged.stage[stage_idx].rsp_sel = wdata[24];
-              merged.stage[stage_idx].invert = wdata[25];
-              merged.stage[stage_idx].consecutive = wdata[26];
+              merged.stage[stage_idx].ctrl_mask =
+                  wdata[STG_CTRL_CTRL_MASK_LSB+:STG_CTRL_CTRL_MASK_W];
+              merged.stage[stage_idx].ctrl_value =
+                  wdata[STG_CTRL_CTRL_VALUE_LSB+:STG_CTRL_CTRL_VALUE_W];
+              merged.stage[stage_idx].fault_mask =
+                  wdata[STG_CTRL_FAULT_MASK_LSB+:STG_CTRL_FAULT_MASK_W];
+              merged.stage[stage_idx].rsp_sel = wdata[STG_CTRL_RSP_SEL_LSB+:STG_CTRL_RSP_SEL_W];
+              merged.stage[stage_idx].invert = wdata[STG_CTRL_INVERT_LSB+:STG_CTRL_INVERT_W];
+              merged.stage[stage_idx].consecutive =
+                  wdata[STG_CTRL_CONSECUTIVE_LSB+:STG_CTRL_CONSECUTIVE_W];
             end
-            StgWordW'(STG_REPEAT): merged.stage[stage_idx].repeat_count = wdata[SP_CNT_W-1:0];
-            StgWordW'(STG_TIMEOUT): merged.stage[stage_idx].timeout = wdata[SP_CNT_W-1:0];
-            StgWordW'(STG_ADDR_MASK): merged.stage[stage_idx].addr_mask = wdata[SP_ADDR_W-1:0];
-            StgWordW'(STG_ADDR_VALUE): merged.stage[stage_idx].addr_value = wdata[SP_ADDR_W-1:0];
-            StgWordW'(STG_DATA_MASK): merged.stage[stage_idx].data_mask = wdata[SP_DATA_W-1:0];
-            StgWordW'(STG_DATA_VALUE): merged.stage[stage_idx].data_value = wdata[SP_DATA_W-1:0];
+            StgWordW'(STG_REPEAT):
+            merged.stage[stage_idx].repeat_count = wdata[STG_REPEAT_VALUE_LSB+:STG_REPEAT_VALUE_W];
+            StgWordW'(STG_TIMEOUT):
+            merged.stage[stage_idx].timeout = wdata[STG_TIMEOUT_VALUE_LSB+:STG_TIMEOUT_VALUE_W];
+            StgWordW'(STG_ADDR_MASK):
+            merged.stage[stage_idx].addr_mask =
+                wdata[STG_ADDR_MASK_VALUE_LSB+:STG_ADDR_MASK_VALUE_W];
+            StgWordW'(STG_ADDR_VALUE):
+            merged.stage[stage_idx].addr_value =
+                wdata[STG_ADDR_VALUE_VALUE_LSB+:STG_ADDR_VALUE_VALUE_W];
+            StgWordW'(STG_DATA_MASK):
+            merged.stage[stage_idx].data_mask =
+                wdata[STG_DATA_MASK_VALUE_LSB+:STG_DATA_MASK_VALUE_W];
+            StgWordW'(STG_DATA_VALUE):
+            merged.stage[stage_idx].data_value =
+                wdata[STG_DATA_VALUE_VALUE_LSB+:STG_DATA_VALUE_VALUE_W];
             StgWordW'(STG_ID): begin
-              merged.stage[stage_idx].id_mask  = wdata[SP_ID_W-1:0];
-              merged.stage[stage_idx].id_value = wdata[SP_ID_W+7:8];
+              merged.stage[stage_idx].id_mask  = wdata[STG_ID_ID_MASK_LSB+:STG_ID_ID_MASK_W];
+              merged.stage[stage_idx].id_value = wdata[STG_ID_ID_VALUE_LSB+:STG_ID_ID_VALUE_W];
             end
             default: merged = cfg;
           endcase
@@ -270,6 +303,17 @@ module sp_slave
   slave_err_e                  serr_cause_q;
   logic       [    ADDR_W-1:0] serr_addr_q;
   logic       [  SP_EVT_W-1:0] serr_count_q;
+  logic       [ SP_TIME_W-1:0] serr_ts_q;
+
+  // Low word of the next time-base load, and the high-word latch of each 64-bit value: a read of
+  // the low word copies the high word of that same cycle, so a low then a high read is one value.
+  localparam int unsigned HiW = TIMESTAMP_HI_VALUE_W;
+  localparam int unsigned HiLsb = TIMESTAMP_VALUE_W;  // the high word starts above the low one
+  logic [TIME_LOAD_LO_VALUE_W-1:0] time_load_lo_q;
+  logic [                 HiW-1:0] ts_hi_q;
+  logic [                 HiW-1:0] trig_ts_hi_q;
+  logic [                 HiW-1:0] ff_ts_hi_q;
+  logic [                 HiW-1:0] serr_ts_hi_q;
 
   assign s1_read  = s1_valid_q & ~s1_we_q;
   assign s1_write = s1_valid_q & s1_we_q;
@@ -278,7 +322,7 @@ module sp_slave
   // page 0x000-0x07F. The page is one compare of the upper address bits; the register is
   // decoded from the low bits only.
   localparam int unsigned FixedOffW = 7;
-  localparam logic [3:0] CmdLast = CMD_CLEAR;
+  localparam logic [COMMAND_VALUE_W-1:0] CmdLast = CMD_CLEAR;
 
   logic                 low_page;
   logic [FixedOffW-1:0] fixed_off;
@@ -296,82 +340,126 @@ module sp_slave
     fixed_wr_ok = 1'b0;
     fixed_value = '0;
     case (fixed_off)
-      FixedOffW'(REG_MAGIC): fixed_value[31:0] = SP_MAGIC;
-      FixedOffW'(REG_VERSION): fixed_value[31:0] = SP_VERSION;
+      FixedOffW'(REG_MAGIC): fixed_value[MAGIC_VALUE_LSB+:MAGIC_VALUE_W] = SP_MAGIC;
+      FixedOffW'(REG_VERSION): fixed_value[VERSION_VALUE_LSB+:VERSION_VALUE_W] = SP_VERSION;
       FixedOffW'(REG_PARAM_WIDTHS): begin
-        fixed_value[7:0]   = 8'(ADDR_W);
-        fixed_value[15:8]  = 8'(DATA_W);
-        fixed_value[23:16] = 8'(ID_W);
-        fixed_value[31:24] = 8'(CNT_W);
+        fixed_value[PARAM_WIDTHS_ADDR_W_LSB+:PARAM_WIDTHS_ADDR_W_W] =
+            PARAM_WIDTHS_ADDR_W_W'(ADDR_W);
+        fixed_value[PARAM_WIDTHS_DATA_W_LSB+:PARAM_WIDTHS_DATA_W_W] =
+            PARAM_WIDTHS_DATA_W_W'(DATA_W);
+        fixed_value[PARAM_WIDTHS_ID_W_LSB+:PARAM_WIDTHS_ID_W_W] = PARAM_WIDTHS_ID_W_W'(ID_W);
+        fixed_value[PARAM_WIDTHS_CNT_W_LSB+:PARAM_WIDTHS_CNT_W_W] = PARAM_WIDTHS_CNT_W_W'(CNT_W);
       end
       FixedOffW'(REG_PARAM_COUNTS): begin
-        fixed_value[7:0]   = 8'(OUTSTANDING);
-        fixed_value[15:8]  = 8'(WR_TRACK);
-        fixed_value[23:16] = 8'(TRIG_STAGES);
-        fixed_value[31:24] = 8'(RecordWords);
+        fixed_value[PARAM_COUNTS_OUTSTANDING_LSB+:PARAM_COUNTS_OUTSTANDING_W] =
+            PARAM_COUNTS_OUTSTANDING_W'(OUTSTANDING);
+        fixed_value[PARAM_COUNTS_WR_TRACK_LSB+:PARAM_COUNTS_WR_TRACK_W] =
+            PARAM_COUNTS_WR_TRACK_W'(WR_TRACK);
+        fixed_value[PARAM_COUNTS_TRIG_STAGES_LSB+:PARAM_COUNTS_TRIG_STAGES_W] =
+            PARAM_COUNTS_TRIG_STAGES_W'(TRIG_STAGES);
+        fixed_value[PARAM_COUNTS_RECORD_WORDS_LSB+:PARAM_COUNTS_RECORD_WORDS_W] =
+            PARAM_COUNTS_RECORD_WORDS_W'(RecordWords);
       end
-      FixedOffW'(REG_PARAM_DEPTH): fixed_value[31:0] = TRACE_DEPTH;
+      FixedOffW'(REG_PARAM_DEPTH):
+      fixed_value[PARAM_DEPTH_VALUE_LSB+:PARAM_DEPTH_VALUE_W] = TRACE_DEPTH;
       FixedOffW'(REG_PARAM_GNT): begin
-        fixed_value[15:0]  = 16'(MAX_GNT_LAT);
-        fixed_value[16]    = AUTO_ARM;
-        fixed_value[31:24] = 8'(SP_TS_W);
+        fixed_value[PARAM_GNT_MAX_GNT_LAT_LSB+:PARAM_GNT_MAX_GNT_LAT_W] =
+            PARAM_GNT_MAX_GNT_LAT_W'(MAX_GNT_LAT);
+        fixed_value[PARAM_GNT_AUTO_ARM_LSB+:PARAM_GNT_AUTO_ARM_W] = AUTO_ARM;
+        fixed_value[PARAM_GNT_TS_W_LSB+:PARAM_GNT_TS_W_W] = PARAM_GNT_TS_W_W'(SP_TS_W);
       end
-      FixedOffW'(REG_PARAM_TRACE_BASE): fixed_value[31:0] = TraceBase;
+      FixedOffW'(REG_PARAM_TRACE_BASE):
+      fixed_value[PARAM_TRACE_BASE_VALUE_LSB+:PARAM_TRACE_BASE_VALUE_W] = TraceBase;
       FixedOffW'(REG_COMMAND): fixed_wr_ok = 1'b1;
       FixedOffW'(REG_IRQ_ENABLE): begin
         fixed_wr_ok = 1'b1;
-        fixed_value[SP_NUM_IRQ-1:0] = irq_enable_q;
+        fixed_value[IRQ_ENABLE_VALUE_LSB+:IRQ_ENABLE_VALUE_W] = irq_enable_q;
       end
       FixedOffW'(REG_IRQ_PENDING): begin
         fixed_wr_ok = 1'b1;
-        fixed_value[SP_NUM_IRQ-1:0] = irq_pending_q;
+        fixed_value[IRQ_PENDING_VALUE_LSB+:IRQ_PENDING_VALUE_W] = irq_pending_q;
       end
       FixedOffW'(REG_CAPTURE): begin
-        fixed_value[1:0] = buf_i.state;
-        fixed_value[8+:SP_STAGE_W] = seq_i.stage;
-        fixed_value[16] = buf_i.triggered;
+        fixed_value[CAPTURE_STATE_LSB+:CAPTURE_STATE_W] = buf_i.state;
+        fixed_value[CAPTURE_STAGE_LSB+:CAPTURE_STAGE_W] = CAPTURE_STAGE_W'(seq_i.stage);
+        fixed_value[CAPTURE_TRIGGERED_LSB+:CAPTURE_TRIGGERED_W] = buf_i.triggered;
       end
-      FixedOffW'(REG_TRACE_VALID): fixed_value[SP_POS_W-1:0] = buf_i.valid_count;
-      FixedOffW'(REG_TRACE_OLDEST): fixed_value[SP_POS_W-1:0] = buf_i.oldest;
+      FixedOffW'(REG_TRACE_VALID):
+      fixed_value[TRACE_VALID_VALUE_LSB+:TRACE_VALID_VALUE_W] = buf_i.valid_count;
+      FixedOffW'(REG_TRACE_OLDEST):
+      fixed_value[TRACE_OLDEST_VALUE_LSB+:TRACE_OLDEST_VALUE_W] = buf_i.oldest;
       FixedOffW'(REG_TRACE_TRIG): begin
-        fixed_value[15:0] = buf_i.trig_index;
-        fixed_value[31]   = buf_i.triggered;
+        fixed_value[TRACE_TRIG_INDEX_LSB+:TRACE_TRIG_INDEX_W]   = buf_i.trig_index;
+        fixed_value[TRACE_TRIG_PLACED_LSB+:TRACE_TRIG_PLACED_W] = buf_i.triggered;
       end
-      FixedOffW'(REG_TRACE_WPTR): fixed_value[SP_POS_W-1:0] = buf_i.wptr;
-      FixedOffW'(REG_TIMESTAMP): fixed_value[31:0] = 32'(buf_i.ts);
-      FixedOffW'(REG_TRIG_COUNT): fixed_value[SP_EVT_W-1:0] = seq_i.trig_count;
-      FixedOffW'(REG_TRIG_TS): fixed_value[31:0] = 32'(seq_i.trig_ts);
+      FixedOffW'(REG_TRACE_WPTR):
+      fixed_value[TRACE_WPTR_VALUE_LSB+:TRACE_WPTR_VALUE_W] = buf_i.wptr;
+      FixedOffW'(REG_TIMESTAMP):
+      fixed_value[TIMESTAMP_VALUE_LSB+:TIMESTAMP_VALUE_W] = time_i[TIMESTAMP_VALUE_W-1:0];
+      FixedOffW'(REG_TRIG_COUNT):
+      fixed_value[TRIG_COUNT_VALUE_LSB+:TRIG_COUNT_VALUE_W] = seq_i.trig_count;
+      FixedOffW'(REG_TRIG_TS):
+      fixed_value[TRIG_TS_VALUE_LSB+:TRIG_TS_VALUE_W] = seq_i.trig_ts[TRIG_TS_VALUE_W-1:0];
       FixedOffW'(REG_COMMIT_STATUS): begin
-        fixed_value[2:0]  = commit_i.state;
-        fixed_value[11:8] = commit_i.reason;
-        fixed_value[16]   = commit_i.reject_err;
+        fixed_value[COMMIT_STATUS_STATE_LSB+:COMMIT_STATUS_STATE_W] = commit_i.state;
+        fixed_value[COMMIT_STATUS_REASON_LSB+:COMMIT_STATUS_REASON_W] = commit_i.reason;
+        fixed_value[COMMIT_STATUS_REJECT_ERR_LSB+:COMMIT_STATUS_REJECT_ERR_W] = commit_i.reject_err;
       end
-      FixedOffW'(REG_COMMIT_COUNT): fixed_value[SP_EVT_W-1:0] = commit_i.land_count;
+      FixedOffW'(REG_COMMIT_COUNT):
+      fixed_value[COMMIT_COUNT_VALUE_LSB+:COMMIT_COUNT_VALUE_W] = commit_i.land_count;
+      FixedOffW'(REG_TIMESTAMP_HI):
+      fixed_value[TIMESTAMP_HI_VALUE_LSB+:TIMESTAMP_HI_VALUE_W] = ts_hi_q;
+      FixedOffW'(REG_TIME_LOAD_LO): begin
+        fixed_wr_ok = 1'b1;
+        fixed_value[TIME_LOAD_LO_VALUE_LSB+:TIME_LOAD_LO_VALUE_W] = time_load_lo_q;
+      end
+      // Write-only: reads return 0 without an error.
+      FixedOffW'(REG_TIME_LOAD_HI): fixed_wr_ok = 1'b1;
+      FixedOffW'(REG_TRIG_TS_HI):
+      fixed_value[TRIG_TS_HI_VALUE_LSB+:TRIG_TS_HI_VALUE_W] = trig_ts_hi_q;
       FixedOffW'(REG_FAULT_STICKY): begin
         fixed_wr_ok = 1'b1;
-        fixed_value[SP_NUM_FAULTS-1:0] = bank_i.sticky;
+        fixed_value[FAULT_STICKY_VALUE_LSB+:FAULT_STICKY_VALUE_W] = bank_i.sticky;
       end
       FixedOffW'(REG_FF_INFO): begin
-        fixed_value[SP_NUM_FAULTS-1:0] = bank_i.first.fault;
-        fixed_value[31] = bank_i.first.valid;
+        fixed_value[FF_INFO_FAULT_LSB+:FF_INFO_FAULT_W] = bank_i.first.fault;
+        fixed_value[FF_INFO_VALID_LSB+:FF_INFO_VALID_W] = bank_i.first.valid;
       end
-      FixedOffW'(REG_FF_TS): fixed_value[31:0] = 32'(bank_i.first.ts);
+      FixedOffW'(REG_FF_TS):
+      fixed_value[FF_TS_VALUE_LSB+:FF_TS_VALUE_W] = bank_i.first.ts[FF_TS_VALUE_W-1:0];
       FixedOffW'(REG_FF_ID): begin
-        fixed_value[SP_ID_W-1:0]   = bank_i.first.req_id;
-        fixed_value[8+:SP_ID_W] = bank_i.first.rsp_id;
+        fixed_value[FF_ID_REQ_ID_LSB+:FF_ID_REQ_ID_W] = FF_ID_REQ_ID_W'(bank_i.first.req_id);
+        fixed_value[FF_ID_RSP_ID_LSB+:FF_ID_RSP_ID_W] = FF_ID_RSP_ID_W'(bank_i.first.rsp_id);
       end
-      FixedOffW'(REG_FF_ADDR): fixed_value[SP_ADDR_W-1:0] = bank_i.first.addr;
+      FixedOffW'(REG_FF_ADDR): fixed_value[FF_ADDR_VALUE_LSB+:FF_ADDR_VALUE_W] = bank_i.first.addr;
+      FixedOffW'(REG_FF_TS_HI): fixed_value[FF_TS_HI_VALUE_LSB+:FF_TS_HI_VALUE_W] = ff_ts_hi_q;
+      FixedOffW'(REG_FF_RSP_INFO): begin
+        fixed_value[FF_RSP_INFO_VALID_LSB+:FF_RSP_INFO_VALID_W] = bank_i.first.rsp_valid;
+        fixed_value[FF_RSP_INFO_HIT_LSB+:FF_RSP_INFO_HIT_W] = bank_i.first.rsp_hit;
+        fixed_value[FF_RSP_INFO_EXP_LSB+:FF_RSP_INFO_EXP_W] = bank_i.first.rsp_exp;
+        fixed_value[FF_RSP_INFO_AGE_LSB+:FF_RSP_INFO_AGE_W] = bank_i.first.age;
+      end
+      FixedOffW'(REG_FF_RD_ADDR):
+      fixed_value[FF_RD_ADDR_VALUE_LSB+:FF_RD_ADDR_VALUE_W] = bank_i.first.rd_addr;
+      FixedOffW'(REG_FF_RDATA):
+      fixed_value[FF_RDATA_VALUE_LSB+:FF_RDATA_VALUE_W] = bank_i.first.rdata;
+      FixedOffW'(REG_FF_EXP_DATA):
+      fixed_value[FF_EXP_DATA_VALUE_LSB+:FF_EXP_DATA_VALUE_W] = bank_i.first.exp_data;
       FixedOffW'(REG_SERR_INFO): begin
-        fixed_value[2:0]   = serr_cause_q;
-        fixed_value[31:16] = serr_count_q;
+        fixed_value[SERR_INFO_CAUSE_LSB+:SERR_INFO_CAUSE_W] = serr_cause_q;
+        fixed_value[SERR_INFO_COUNT_LSB+:SERR_INFO_COUNT_W] = serr_count_q;
       end
-      FixedOffW'(REG_SERR_ADDR): fixed_value[ADDR_W-1:0] = serr_addr_q;
+      FixedOffW'(REG_SERR_ADDR): fixed_value[SERR_ADDR_VALUE_LSB+:SERR_ADDR_VALUE_W] = serr_addr_q;
+      FixedOffW'(REG_SERR_TS):
+      fixed_value[SERR_TS_VALUE_LSB+:SERR_TS_VALUE_W] = serr_ts_q[SERR_TS_VALUE_W-1:0];
+      FixedOffW'(REG_SERR_TS_HI):
+      fixed_value[SERR_TS_HI_VALUE_LSB+:SERR_TS_HI_VALUE_W] = serr_ts_hi_q;
       default: begin
         fixed_known = 1'b0;
         for (int fault_idx = 0; fault_idx < SP_NUM_FAULTS; fault_idx++) begin
           if (fixed_off == FixedOffW'(REG_FAULT_COUNT0 + fault_idx)) begin
             fixed_known = 1'b1;
-            fixed_value[SP_EVT_W-1:0] = bank_i.count[fault_idx];
+            fixed_value[FAULT_COUNT_VALUE_LSB+:FAULT_COUNT_VALUE_W] = bank_i.count[fault_idx];
           end
         end
       end
@@ -429,20 +517,26 @@ module sp_slave
 
   // Write outcome: one action or one error. Each writable register is decoded straight from
   // the low-page bits, so the commands, which gate evaluation in the E cycle, stay shallow.
-  logic       wr_command;
-  logic       wr_irq_enable;
-  logic       wr_irq_pending;
-  logic       wr_sticky;
-  logic       cmd_code_bad;
-  slave_err_e wr_cause;
-  logic       wr_staged;
+  logic       [COMMAND_VALUE_W-1:0] s1_cmd_code;
+  logic                             wr_command;
+  logic                             wr_irq_enable;
+  logic                             wr_irq_pending;
+  logic                             wr_sticky;
+  logic                             wr_time_load_lo;
+  logic                             wr_time_load_hi;
+  logic                             cmd_code_bad;
+  slave_err_e                       wr_cause;
+  logic                             wr_staged;
 
-  assign wr_command     = low_page && (fixed_off == FixedOffW'(REG_COMMAND));
-  assign wr_irq_enable  = low_page && (fixed_off == FixedOffW'(REG_IRQ_ENABLE));
-  assign wr_irq_pending = low_page && (fixed_off == FixedOffW'(REG_IRQ_PENDING));
-  assign wr_sticky      = low_page && (fixed_off == FixedOffW'(REG_FAULT_STICKY));
+  assign s1_cmd_code     = s1_wdata_q[COMMAND_VALUE_LSB+:COMMAND_VALUE_W];
+  assign wr_command      = low_page && (fixed_off == FixedOffW'(REG_COMMAND));
+  assign wr_irq_enable   = low_page && (fixed_off == FixedOffW'(REG_IRQ_ENABLE));
+  assign wr_irq_pending  = low_page && (fixed_off == FixedOffW'(REG_IRQ_PENDING));
+  assign wr_sticky       = low_page && (fixed_off == FixedOffW'(REG_FAULT_STICKY));
+  assign wr_time_load_lo = low_page && (fixed_off == FixedOffW'(REG_TIME_LOAD_LO));
+  assign wr_time_load_hi = low_page && (fixed_off == FixedOffW'(REG_TIME_LOAD_HI));
   // Codes 0 and 7..15 name no command.
-  assign cmd_code_bad   = (s1_wdata_q[3:0] < CMD_ARM) || (s1_wdata_q[3:0] > CmdLast);
+  assign cmd_code_bad    = (s1_cmd_code < CMD_ARM) || (s1_cmd_code > CmdLast);
 
   always_comb begin
     wr_cause  = SERR_NONE;
@@ -467,13 +561,11 @@ module sp_slave
     end
   end
 
-  logic             s1_cmd;
-  logic       [3:0] s1_cmd_code;
-  slave_err_e       s1_cause;
-  logic             s1_error;
+  logic       s1_cmd;
+  slave_err_e s1_cause;
+  logic       s1_error;
 
   assign s1_cmd = s1_write && wr_command;
-  assign s1_cmd_code = s1_wdata_q[3:0];
   assign s1_cause = s1_read ? rd_cause : (s1_write ? wr_cause : SERR_NONE);
   assign s1_error = s1_cause != SERR_NONE;
 
@@ -484,13 +576,58 @@ module sp_slave
   assign cmd_sw_trig_o = s1_cmd && s1_cmd_code == CMD_SW_TRIGGER;
   assign cmd_clear_o = s1_cmd && s1_cmd_code == CMD_CLEAR;
 
-  assign sticky_clr_o = (s1_write && wr_sticky) ? s1_wdata_q[SP_NUM_FAULTS-1:0] : '0;
+  assign sticky_clr_o = (s1_write && wr_sticky) ?
+      s1_wdata_q[FAULT_STICKY_VALUE_LSB+:FAULT_STICKY_VALUE_W] : '0;
 
   assign stg_we_o = s1_write & wr_staged;
   assign stg_cfg_o = cfg_merge(staged_i, cfg_offset, s1_wdata_q);
 
   assign rd_req_o = s1_read & rd_trace;
   assign rd_index_o = SP_POS_W'(trace_rec_idx);
+
+  // -----------------------------------------------------------------------------------------
+  // Time base: the load register pair and the high-word latches
+  // -----------------------------------------------------------------------------------------
+  logic rd_ts_lo;
+  logic rd_trig_ts_lo;
+  logic rd_ff_ts_lo;
+  logic rd_serr_ts_lo;
+
+  assign rd_ts_lo      = s1_read && low_page && (fixed_off == FixedOffW'(REG_TIMESTAMP));
+  assign rd_trig_ts_lo = s1_read && low_page && (fixed_off == FixedOffW'(REG_TRIG_TS));
+  assign rd_ff_ts_lo   = s1_read && low_page && (fixed_off == FixedOffW'(REG_FF_TS));
+  assign rd_serr_ts_lo = s1_read && low_page && (fixed_off == FixedOffW'(REG_SERR_TS));
+
+  // A REG_TIME_LOAD_HI write loads {written word, REG_TIME_LOAD_LO} at the end of its S1 cycle.
+  assign time_load_o   = s1_write && wr_time_load_hi;
+  assign time_value_o  = {s1_wdata_q[TIME_LOAD_HI_VALUE_LSB+:TIME_LOAD_HI_VALUE_W], time_load_lo_q};
+
+  // The latches are not touched by CLEAR: only their low word's read writes them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      time_load_lo_q <= '0;
+      ts_hi_q        <= '0;
+      trig_ts_hi_q   <= '0;
+      ff_ts_hi_q     <= '0;
+      serr_ts_hi_q   <= '0;
+    end else begin
+      if (s1_write && wr_time_load_lo) begin
+        time_load_lo_q <= s1_wdata_q[TIME_LOAD_LO_VALUE_LSB+:TIME_LOAD_LO_VALUE_W];
+      end
+      if (rd_ts_lo) begin
+        ts_hi_q <= time_i[HiLsb+:HiW];
+      end
+      if (rd_trig_ts_lo) begin
+        trig_ts_hi_q <= seq_i.trig_ts[HiLsb+:HiW];
+      end
+      if (rd_ff_ts_lo) begin
+        ff_ts_hi_q <= bank_i.first.ts[HiLsb+:HiW];
+      end
+      if (rd_serr_ts_lo) begin
+        serr_ts_hi_q <= serr_ts_q[HiLsb+:HiW];
+      end
+    end
+  end
 
   // -----------------------------------------------------------------------------------------
   // Slave error log: first cause and address since reset or CLEAR, saturating count
@@ -500,14 +637,17 @@ module sp_slave
       serr_cause_q <= SERR_NONE;
       serr_addr_q  <= '0;
       serr_count_q <= '0;
+      serr_ts_q    <= '0;
     end else if (cmd_clear_o) begin
       serr_cause_q <= SERR_NONE;
       serr_addr_q  <= '0;
       serr_count_q <= '0;
+      serr_ts_q    <= '0;
     end else if (s1_error) begin
       if (serr_cause_q == SERR_NONE) begin
         serr_cause_q <= s1_cause;
         serr_addr_q  <= s1_addr_q;
+        serr_ts_q    <= time_i;
       end
       if (serr_count_q != '1) begin
         serr_count_q <= serr_count_q + SP_EVT_W'(1);
@@ -534,9 +674,11 @@ module sp_slave
     irq_event[IRQ_SLAVE_ERROR] = s1_error;
   end
 
-  assign irq_pending_clr = (s1_write && wr_irq_pending) ? s1_wdata_q[SP_NUM_IRQ-1:0] : '0;
+  assign irq_pending_clr = (s1_write && wr_irq_pending) ?
+      s1_wdata_q[IRQ_PENDING_VALUE_LSB+:IRQ_PENDING_VALUE_W] : '0;
   assign irq_pending_d = (irq_pending_q & ~irq_pending_clr) | irq_event;
-  assign irq_enable_d = (s1_write && wr_irq_enable) ? s1_wdata_q[SP_NUM_IRQ-1:0] : irq_enable_q;
+  assign irq_enable_d = (s1_write && wr_irq_enable) ?
+      s1_wdata_q[IRQ_ENABLE_VALUE_LSB+:IRQ_ENABLE_VALUE_W] : irq_enable_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -713,6 +855,39 @@ module sp_slave
 
   no_staged_write_while_pending_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stg_we_o |-> !commit_i.pending);
+
+  // Each high-word latch changes only on its low word's read, and then takes the high word of
+  // its value in that read's S1 cycle.
+  ts_hi_only_on_low_read_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !rd_ts_lo |=> $stable(ts_hi_q));
+  trig_ts_hi_only_on_low_read_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !rd_trig_ts_lo |=> $stable(trig_ts_hi_q));
+  ff_ts_hi_only_on_low_read_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !rd_ff_ts_lo |=> $stable(ff_ts_hi_q));
+  serr_ts_hi_only_on_low_read_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !rd_serr_ts_lo |=> $stable(serr_ts_hi_q));
+  ts_hi_latched_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_ts_lo |=> ts_hi_q == $past(
+      time_i[HiLsb+:HiW]
+  ));
+  trig_ts_hi_latched_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_trig_ts_lo |=> trig_ts_hi_q == $past(
+      seq_i.trig_ts[HiLsb+:HiW]
+  ));
+  ff_ts_hi_latched_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_ff_ts_lo |=> ff_ts_hi_q == $past(
+      bank_i.first.ts[HiLsb+:HiW]
+  ));
+  serr_ts_hi_latched_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_serr_ts_lo |=> serr_ts_hi_q == $past(
+      serr_ts_q[HiLsb+:HiW]
+  ));
+  // The error log's time is zero while the log is empty; a load needs its write.
+  serr_ts_empty_zero_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (serr_cause_q == SERR_NONE) |-> (serr_ts_q == '0));
+  time_load_needs_write_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) time_load_o |-> s1_write && !s1_error);
 `endif
 
 endmodule

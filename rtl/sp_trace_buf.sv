@@ -1,5 +1,5 @@
 // sp_trace_buf: capture control of the trace ring (IDLE/PRE/POST/DONE), pre-trigger window,
-// capture modes, free-running timestamp and readout. One record per E cycle, no back-pressure:
+// capture modes, record timestamps from the time base, and readout. One record per E cycle, no back-pressure:
 // the record is assembled in E, captured straight into the RAM input flops and written in W.
 
 module sp_trace_buf
@@ -18,6 +18,10 @@ module sp_trace_buf
     input  logic        [SP_NUM_FAULTS-1:0] fault_i,
     input  logic                            fire_i,
     input  logic        [   SP_STAGE_W-1:0] stage_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // A record keeps the low SP_TS_W bits of the time; software rebuilds the rest.
+    input  logic        [    SP_TIME_W-1:0] ts_i,
+    // verilator lint_on UNUSEDSIGNAL
     // verilator lint_off UNUSEDSIGNAL
     // The buffer reads only the pre-trigger count and the capture mode of the configuration.
     input  cfg_t                            cfg_i,
@@ -209,18 +213,6 @@ module sp_trace_buf
     end
   end
 
-  // Free-running timestamp: a record carries the value of its E cycle. ARM does not clear it, so
-  // the timestamps of successive captures stay comparable; it wraps at 2**TS_W.
-  logic [SP_TS_W-1:0] ts_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ts_q <= '0;
-    end else begin
-      ts_q <= ts_q + 1'b1;
-    end
-  end
-
   always_comb begin
     status_o             = '0;
     status_o.state       = state_q;
@@ -229,7 +221,6 @@ module sp_trace_buf
     status_o.wptr        = SP_POS_W'(wptr_q);
     status_o.trig_index  = SP_POS_W'(trig_index_q);
     status_o.triggered   = triggered_q;
-    status_o.ts          = ts_q;
   end
 
   // -------------------------------------------------------------------------------------------
@@ -239,7 +230,9 @@ module sp_trace_buf
 
   always_comb begin
     rec        = '0;
-    rec.ts     = ts_q;
+    // The time of the E cycle, from the block's time base: ARM does not clear it, so records of
+    // successive captures stay comparable.
+    rec.ts     = ts_i[SP_TS_W-1:0];
     rec.win    = tap_i.win;
     rec.stage  = stage_i;
     rec.trig   = fire_i;
@@ -374,8 +367,12 @@ module sp_trace_buf
   // a capture write never want the single port in the same cycle.
   a_no_read_when_armed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req_i |-> !armed);
-  a_timestamp_counts :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> ts_q == $past(ts_q) + 1'b1);
+  // The record carries the low bits of its E cycle's time, and the RAM input flops take the
+  // record of that cycle.
+  a_record_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec.ts == ts_i[SP_TS_W-1:0]);
+  a_record_captured :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> ram_wdata_q == $past(rec));
 
   // done_o marks exactly the entries into DONE.
   a_done_is_entry :

@@ -1,7 +1,7 @@
 // sp_trace_ram: single-port RAM wrapper of the trace ring, one synchronous port with a one-cycle
-// read latency; read data holds until the next read. At WIDTH = 128 and DEPTH a multiple of 256
-// it is built from ASAP7 fakeram_256x128 banks with only the addressed bank enabled; other sizes
-// get a behavioural array.
+// read latency; read data holds until the next read. Up to 4096 bits it is an array of flops;
+// above, at WIDTH = 128, one ASAP7 fakeram_256x128 (DEPTH below 256) or DEPTH / 256 banks of it
+// with only the addressed bank enabled. Any other size stops elaboration.
 
 module sp_trace_ram #(
     parameter int unsigned WIDTH = 128,
@@ -20,14 +20,27 @@ module sp_trace_ram #(
   localparam int unsigned MacroWords = 256;
   localparam int unsigned MacroWidth = 128;
   localparam int unsigned MacroAddrW = 8;
-  localparam bit UseMacro = (WIDTH == MacroWidth) && (DEPTH >= MacroWords)
+  // The layout flow refuses an array of flops above this many bits.
+  localparam longint unsigned ArrayMaxBits = 4096;
+  localparam bit UseArray = (longint'(WIDTH) * longint'(DEPTH)) <= ArrayMaxBits;
+  // One macro with the upper address bits tied to 0, or whole banks of it.
+  localparam bit UseOneMacro = !UseArray && (WIDTH == MacroWidth) && (DEPTH < MacroWords);
+  localparam bit UseBanks = !UseArray && (WIDTH == MacroWidth) && (DEPTH >= MacroWords)
                             && (DEPTH % MacroWords == 0);
+  localparam bit UseMacro = UseOneMacro || UseBanks;
 
   if (DEPTH < 2) begin : gen_bad_depth
     $fatal(1, "sp_trace_ram: DEPTH must be at least 2");
   end
   if (WIDTH < 1) begin : gen_bad_width
     $fatal(1, "sp_trace_ram: WIDTH must be at least 1");
+  end
+  if (!UseArray && !UseMacro) begin : gen_no_mapping
+    $fatal(
+        1,
+        "sp_trace_ram: no mapping for this WIDTH and DEPTH: above 4096 bits the ring needs ",
+        "WIDTH = 128 (fakeram_256x128) and DEPTH below 256 or a multiple of 256"
+    );
   end
 
   // The caller drives the port from flops (the RAM's inputs are flops), so the macro samples
@@ -47,7 +60,7 @@ module sp_trace_ram #(
   end
 
   if (UseMacro) begin : gen_macro
-    localparam int unsigned NumBanks = DEPTH / MacroWords;
+    localparam int unsigned NumBanks = UseOneMacro ? 1 : DEPTH / MacroWords;
     localparam int unsigned BankW = (NumBanks > 1) ? $clog2(NumBanks) : 1;
 
     logic [  NumBanks-1:0]                 bank_ce;
@@ -57,11 +70,15 @@ module sp_trace_ram #(
     logic [MacroWidth-1:0]                 macro_rdata;
     logic [MacroWidth-1:0]                 hold_q;
 
+    logic [MacroAddrW-1:0]                 macro_addr;
+
     if (NumBanks == 1) begin : gen_one_bank
       assign bank_idx = '0;
     end else begin : gen_bank_idx
       assign bank_idx = BankW'(addr_i[AddrW-1:MacroAddrW]);
     end
+    // Below 256 words the macro's upper address bits are tied to 0: words DEPTH..255 stay unused.
+    assign macro_addr = MacroAddrW'(addr_i);
 
     // Only the addressed bank is clocked: a two-level decode of the caller's address flops.
     always_comb begin
@@ -73,7 +90,7 @@ module sp_trace_ram #(
     for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_bank
       fakeram_256x128 u_macro (
           .rd_out (bank_rdata[bank]),
-          .addr_in(addr_i[MacroAddrW-1:0]),
+          .addr_in(macro_addr),
           .we_in  (we_i),
           .wd_in  (wdata_i),
           .clk    (clk_i),
@@ -111,6 +128,11 @@ module sp_trace_ram #(
     assert property (@(posedge clk_i) disable iff (!rst_ni) (bank_ce != '0) == en_i);
     a_bank_matches_addr :
     assert property (@(posedge clk_i) disable iff (!rst_ni) en_i |-> bank_ce[bank_idx]);
+    // Every access lands in the words the ring owns: with one macro below 256 words, the tied
+    // upper address bits keep it below DEPTH.
+    a_macro_addr_in_depth :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        en_i |-> (32'(bank_idx) * MacroWords + 32'(macro_addr)) < DEPTH);
     // verilator lint_on SYNCASYNCNET
 `endif
   end else begin : gen_array

@@ -12,14 +12,13 @@ module sp_trig_seq
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  cfg_t                            cfg_i,
-    input  cfg_t                            cfg_next_i,
     input  tap_t                            tap_i,
     input  logic        [SP_NUM_FAULTS-1:0] fault_i,
     input  logic                            eval_i,
     input  logic                            sw_trig_i,
     input  logic                            arm_i,
     input  logic                            clear_i,
-    input  logic        [      SP_TS_W-1:0] ts_i,
+    input  logic        [    SP_TIME_W-1:0] ts_i,
     output logic                            fire_o,
     output logic                            trig_o,
     output logic                            idle_next_o,
@@ -52,9 +51,9 @@ module sp_trig_seq
   // and the flags precomputed for the current state. The flags are kept only while the timer
   // runs (stage > 0 or a partial count); in the idle state the count and the timer are zero, so
   // the leave condition c == R-1 reduces to R == 1, a decode of the active copy's flops in that
-  // same cycle, and no timeout can be due. So no flag is ever computed from cfg_next: the first
-  // cycle after a landing, which is idle, reads its settings straight from the new active copy,
-  // and cfg_next_i is read only by the assertions that check this contract.
+  // same cycle, and no timeout can be due. So no flag is ever computed from the next cycle's
+  // configuration: the first cycle after a landing, which is idle, reads its settings straight
+  // from the new active copy.
   // ---------------------------------------------------------------------------------------------
   logic [     StageW-1:0] stage_q;
   logic [     StageW-1:0] stage_d;
@@ -241,15 +240,15 @@ module sp_trig_seq
   // ---------------------------------------------------------------------------------------------
   // Fire outputs: trig_o pulse, saturating trigger count, timestamp of the last fire.
   // ---------------------------------------------------------------------------------------------
-  logic                trig_q;
-  logic [SP_EVT_W-1:0] trig_count_q;
-  logic [SP_EVT_W-1:0] trig_count_d;
-  logic [ SP_TS_W-1:0] trig_ts_q;
+  logic                 trig_q;
+  logic [ SP_EVT_W-1:0] trig_count_q;
+  logic [ SP_EVT_W-1:0] trig_count_d;
+  logic [SP_TIME_W-1:0] trig_ts_q;
 
   // A fire in the cycle of ARM or CLEAR counts after the clear: no fire is lost. The increment
   // is formed from the flops alone and the fire only enables the update.
-  logic                trig_count_clr;
-  logic                trig_count_en;
+  logic                 trig_count_clr;
+  logic                 trig_count_en;
 
   assign trig_count_clr = arm_i || clear_i;
   assign trig_count_en = fire || trig_count_clr;
@@ -367,13 +366,11 @@ module sp_trig_seq
 
   // Safe reconfiguration: the active configuration changes only at the end of an idle_next
   // cycle, so the state evaluated first under new settings is always the idle state; and the
-  // next-cycle copy differs from the active one only in an idle_next cycle.
+  // next-cycle copy is checked against it where both copies are visible (shadow and top).
   a_cfg_changes_after_idle_next :
   assert property (!idle_next_o |=> $stable(cfg_i));
   a_cfg_change_meets_idle :
   assert property (##1 !$stable(cfg_i) |-> !running_q && stage_q == '0 && count_q == '0);
-  a_cfg_next_only_idle :
-  assert property (!idle_next_o |-> cfg_next_i == cfg_i);
 
   // Fire needs evaluation and returns to idle; disarmed is idle and never fires.
   a_fire_needs_eval :

@@ -1,4 +1,5 @@
 survey_probe_pkg.sv
+../common/rtl/cmn_timebase.sv
 sp_tap.sv
 sp_chk_req_stable.sv
 sp_chk_gnt_lat.sv

@@ -1,6 +1,6 @@
 // survey_probe: on-chip assertion and trace instrument for one request/grant memory port.
-// Top level: the tap, checker bank, trigger sequencer, configuration shadow, trace buffer and
-// slave, wired together; every output comes from a unit's flop.
+// Top level: the tap, checker bank, trigger sequencer, configuration shadow, trace buffer, slave
+// and the common time base, wired together; every output comes from a unit's flop.
 
 module survey_probe
   import survey_probe_pkg::*;
@@ -46,8 +46,8 @@ module survey_probe
   if (OUTSTANDING < 1 || 64'(OUTSTANDING) > (64'd1 << ID_W)) begin : gen_bad_outstanding
     $fatal(1, "survey_probe: OUTSTANDING must be 1 to 2**ID_W");
   end
-  if (WR_TRACK < 1) begin : gen_bad_wr_track
-    $fatal(1, "survey_probe: WR_TRACK must be at least 1");
+  if (WR_TRACK < 1 || WR_TRACK > 256) begin : gen_bad_wr_track
+    $fatal(1, "survey_probe: WR_TRACK must be 1 to 256 (the history age is an 8-bit field)");
   end
   if (MAX_GNT_LAT < 1 || MAX_GNT_LAT > 65535) begin : gen_bad_gnt_lat
     $fatal(1, "survey_probe: MAX_GNT_LAT must be 1 to 65535");
@@ -133,6 +133,9 @@ module survey_probe
   logic           [     SP_POS_W-1:0] rd_index;
   rec_t                               rd_data;
   logic                               evt_fault;
+  logic           [    SP_TIME_W-1:0] time_now;
+  logic                               time_load;
+  logic           [    SP_TIME_W-1:0] time_value;
 
   // The FAULT interrupt cause: a cycle with any enabled fault (the vector is already gated by
   // the enables).
@@ -141,6 +144,16 @@ module survey_probe
   // -----------------------------------------------------------------------------------------
   // Units
   // -----------------------------------------------------------------------------------------
+  // The time of every cycle: record timestamps, trigger and first-fault times, the error log
+  // and REG_TIMESTAMP all read this one counter.
+  cmn_timebase u_timebase (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .load_i      (time_load),
+      .load_value_i(time_value),
+      .time_o      (time_now)
+  );
+
   sp_tap #(
       .mon_req_t(mon_req_t),
       .mon_rsp_t(mon_rsp_t)
@@ -164,8 +177,7 @@ module survey_probe
       .rst_ni      (rst_ni),
       .tap_i       (tap),
       .cfg_i       (cfg_active),
-      .cfg_next_i  (cfg_next),
-      .ts_i        (buf_status.ts),
+      .ts_i        (time_now),
       .clear_i     (cmd_clear),
       .sticky_clr_i(sticky_clr),
       .fault_o     (fault_vec),
@@ -180,14 +192,13 @@ module survey_probe
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .cfg_i      (cfg_active),
-      .cfg_next_i (cfg_next),
       .tap_i      (tap),
       .fault_i    (fault_vec),
       .eval_i     (buf_eval),
       .sw_trig_i  (cmd_sw_trig),
       .arm_i      (cmd_arm),
       .clear_i    (cmd_clear),
-      .ts_i       (buf_status.ts),
+      .ts_i       (time_now),
       .fire_o     (seq_fire),
       .trig_o     (trig_o),
       .idle_next_o(seq_idle_next),
@@ -225,6 +236,7 @@ module survey_probe
       .fault_i   (fault_vec),
       .fire_i    (seq_fire),
       .stage_i   (seq_status.stage),
+      .ts_i      (time_now),
       .cfg_i     (cfg_active),
       .arm_i     (cmd_arm),
       .disarm_i  (cmd_disarm),
@@ -278,6 +290,9 @@ module survey_probe
       .evt_done_i    (buf_done),
       .evt_landed_i  (commit_landed),
       .evt_rejected_i(commit_rejected),
+      .time_i        (time_now),
+      .time_load_o   (time_load),
+      .time_value_o  (time_value),
       .irq_o         (irq_o)
   );
 
@@ -302,6 +317,29 @@ module survey_probe
   a_read_when_stopped :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_req |-> !buf_eval && (rd_index < buf_status.valid_count));
+  // Safe reconfiguration, checked where both copies are visible: the next-cycle copy is the
+  // active copy of the next cycle, and it differs from the current one only in a cycle whose
+  // sequencer idle_next is high, so the sequencer meets new settings only from the idle state.
+  a_cfg_next_is_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> cfg_active == $past(cfg_next));
+  a_cfg_next_only_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !seq_idle_next |-> cfg_next == cfg_active);
+  // One time for the whole block: it counts by one unless software loads it, and a fire and a
+  // first fault take the time of their own E cycle.
+  a_time_counts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !time_load |=> time_now == $past(
+      time_now
+  ) + 64'd1);
+  a_fire_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seq_fire |=> seq_status.trig_ts == $past(
+      time_now
+  ));
+  a_first_fault_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      evt_fault && !bank_status.first.valid |=> bank_status.first.ts == $past(
+      time_now
+  ));
   // verilator lint_on SYNCASYNCNET
 `endif
 

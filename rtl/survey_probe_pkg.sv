@@ -26,6 +26,8 @@ package survey_probe_pkg;
   localparam int unsigned SP_EVT_W = 16;  // saturating event counters
   localparam int unsigned SP_POS_W = 16;  // trace positions and counts in status
   localparam int unsigned SP_REG_W = 32;  // register width on the slave port
+  localparam int unsigned SP_TIME_W = 64;  // the time base and every time taken from it
+  localparam int unsigned SP_AGE_W = 8;  // history age in the first-fault record (WR_TRACK <= 256)
 
   // Trace record: fixed fields, then the timestamp fills the record to a whole number of words.
   localparam int unsigned SP_REC_FIXED_W = 4 + SP_ADDR_W + 2 * SP_DATA_W + 2 * SP_ID_W
@@ -239,13 +241,22 @@ package survey_probe_pkg;
     logic                     req;
   } rec_t;
 
+  // First-fault record: the context of both channels in the first faulting cycle. The entry
+  // fields (rd_addr, exp_data, age) are those of the outstanding read the response hit.
   typedef struct packed {
     logic                     valid;
     logic [SP_NUM_FAULTS-1:0] fault;
-    logic [SP_TS_W-1:0]       ts;
+    logic [SP_TIME_W-1:0]     ts;
     logic [SP_ID_W-1:0]       req_id;
     logic [SP_ID_W-1:0]       rsp_id;
     logic [SP_ADDR_W-1:0]     addr;
+    logic                     rsp_valid;
+    logic                     rsp_hit;
+    logic                     rsp_exp;
+    logic [SP_ADDR_W-1:0]     rd_addr;
+    logic [SP_DATA_W-1:0]     rdata;
+    logic [SP_DATA_W-1:0]     exp_data;
+    logic [SP_AGE_W-1:0]      age;
   } first_fault_t;
 
   typedef struct packed {
@@ -257,7 +268,7 @@ package survey_probe_pkg;
   typedef struct packed {
     logic [SP_STAGE_W-1:0] stage;
     logic [SP_EVT_W-1:0]   trig_count;
-    logic [SP_TS_W-1:0]    trig_ts;
+    logic [SP_TIME_W-1:0]  trig_ts;
   } seq_status_t;
 
   typedef struct packed {
@@ -267,7 +278,6 @@ package survey_probe_pkg;
     logic [SP_POS_W-1:0] wptr;
     logic [SP_POS_W-1:0] trig_index;
     logic                triggered;
-    logic [SP_TS_W-1:0]  ts;
   } buf_status_t;
 
   typedef struct packed {
@@ -306,16 +316,27 @@ package survey_probe_pkg;
   localparam int unsigned REG_TRIG_TS = 'h027;
   localparam int unsigned REG_COMMIT_STATUS = 'h028;
   localparam int unsigned REG_COMMIT_COUNT = 'h029;
+  localparam int unsigned REG_TIMESTAMP_HI = 'h02A;
+  localparam int unsigned REG_TIME_LOAD_LO = 'h02B;
+  localparam int unsigned REG_TIME_LOAD_HI = 'h02C;
+  localparam int unsigned REG_TRIG_TS_HI = 'h02D;
 
   localparam int unsigned REG_FAULT_STICKY = 'h030;
   localparam int unsigned REG_FF_INFO = 'h031;
   localparam int unsigned REG_FF_TS = 'h032;
   localparam int unsigned REG_FF_ID = 'h033;
   localparam int unsigned REG_FF_ADDR = 'h034;
+  localparam int unsigned REG_FF_TS_HI = 'h035;
+  localparam int unsigned REG_FF_RSP_INFO = 'h036;
+  localparam int unsigned REG_FF_RD_ADDR = 'h037;
   localparam int unsigned REG_FAULT_COUNT0 = 'h038;  // one word per fault, in fault-code order
+  localparam int unsigned REG_FF_RDATA = 'h03E;
+  localparam int unsigned REG_FF_EXP_DATA = 'h03F;
 
   localparam int unsigned REG_SERR_INFO = 'h040;
   localparam int unsigned REG_SERR_ADDR = 'h041;
+  localparam int unsigned REG_SERR_TS = 'h042;
+  localparam int unsigned REG_SERR_TS_HI = 'h043;
 
   localparam int unsigned REG_CFG_STAGED_BASE = 'h100;
   localparam int unsigned REG_CFG_ACTIVE_BASE = 'h200;
@@ -338,6 +359,176 @@ package survey_probe_pkg;
   localparam int unsigned STG_DATA_MASK = 'h5;
   localparam int unsigned STG_DATA_VALUE = 'h6;
   localparam int unsigned STG_ID = 'h7;
+
+  // ---------------------------------------------------------------------------------------------
+  // Register fields: <REGISTER>_<FIELD>_LSB and _W (doc: register map). A register with one field
+  // calls it VALUE; a value narrower than its field is zero-extended into it.
+  // ---------------------------------------------------------------------------------------------
+  // Identification and parameters
+  localparam int unsigned MAGIC_VALUE_LSB = 0;
+  localparam int unsigned MAGIC_VALUE_W = 32;
+  localparam int unsigned VERSION_VALUE_LSB = 0;
+  localparam int unsigned VERSION_VALUE_W = 32;
+  localparam int unsigned PARAM_WIDTHS_ADDR_W_LSB = 0;
+  localparam int unsigned PARAM_WIDTHS_ADDR_W_W = 8;
+  localparam int unsigned PARAM_WIDTHS_DATA_W_LSB = 8;
+  localparam int unsigned PARAM_WIDTHS_DATA_W_W = 8;
+  localparam int unsigned PARAM_WIDTHS_ID_W_LSB = 16;
+  localparam int unsigned PARAM_WIDTHS_ID_W_W = 8;
+  localparam int unsigned PARAM_WIDTHS_CNT_W_LSB = 24;
+  localparam int unsigned PARAM_WIDTHS_CNT_W_W = 8;
+  localparam int unsigned PARAM_COUNTS_OUTSTANDING_LSB = 0;
+  localparam int unsigned PARAM_COUNTS_OUTSTANDING_W = 8;
+  localparam int unsigned PARAM_COUNTS_WR_TRACK_LSB = 8;
+  localparam int unsigned PARAM_COUNTS_WR_TRACK_W = 8;
+  localparam int unsigned PARAM_COUNTS_TRIG_STAGES_LSB = 16;
+  localparam int unsigned PARAM_COUNTS_TRIG_STAGES_W = 8;
+  localparam int unsigned PARAM_COUNTS_RECORD_WORDS_LSB = 24;
+  localparam int unsigned PARAM_COUNTS_RECORD_WORDS_W = 8;
+  localparam int unsigned PARAM_DEPTH_VALUE_LSB = 0;
+  localparam int unsigned PARAM_DEPTH_VALUE_W = 32;
+  localparam int unsigned PARAM_GNT_MAX_GNT_LAT_LSB = 0;
+  localparam int unsigned PARAM_GNT_MAX_GNT_LAT_W = 16;
+  localparam int unsigned PARAM_GNT_AUTO_ARM_LSB = 16;
+  localparam int unsigned PARAM_GNT_AUTO_ARM_W = 1;
+  localparam int unsigned PARAM_GNT_TS_W_LSB = 24;
+  localparam int unsigned PARAM_GNT_TS_W_W = 8;
+  localparam int unsigned PARAM_TRACE_BASE_VALUE_LSB = 0;
+  localparam int unsigned PARAM_TRACE_BASE_VALUE_W = 32;
+  // Commands and interrupts
+  localparam int unsigned COMMAND_VALUE_LSB = 0;
+  localparam int unsigned COMMAND_VALUE_W = 4;
+  localparam int unsigned IRQ_ENABLE_VALUE_LSB = 0;
+  localparam int unsigned IRQ_ENABLE_VALUE_W = SP_NUM_IRQ;
+  localparam int unsigned IRQ_PENDING_VALUE_LSB = 0;
+  localparam int unsigned IRQ_PENDING_VALUE_W = SP_NUM_IRQ;
+  // Status
+  localparam int unsigned CAPTURE_STATE_LSB = 0;
+  localparam int unsigned CAPTURE_STATE_W = 2;
+  localparam int unsigned CAPTURE_STAGE_LSB = 8;
+  localparam int unsigned CAPTURE_STAGE_W = 4;
+  localparam int unsigned CAPTURE_TRIGGERED_LSB = 16;
+  localparam int unsigned CAPTURE_TRIGGERED_W = 1;
+  localparam int unsigned TRACE_VALID_VALUE_LSB = 0;
+  localparam int unsigned TRACE_VALID_VALUE_W = SP_POS_W;
+  localparam int unsigned TRACE_OLDEST_VALUE_LSB = 0;
+  localparam int unsigned TRACE_OLDEST_VALUE_W = SP_POS_W;
+  localparam int unsigned TRACE_TRIG_INDEX_LSB = 0;
+  localparam int unsigned TRACE_TRIG_INDEX_W = SP_POS_W;
+  localparam int unsigned TRACE_TRIG_PLACED_LSB = 31;
+  localparam int unsigned TRACE_TRIG_PLACED_W = 1;
+  localparam int unsigned TRACE_WPTR_VALUE_LSB = 0;
+  localparam int unsigned TRACE_WPTR_VALUE_W = SP_POS_W;
+  localparam int unsigned TIMESTAMP_VALUE_LSB = 0;
+  localparam int unsigned TIMESTAMP_VALUE_W = 32;
+  localparam int unsigned TRIG_COUNT_VALUE_LSB = 0;
+  localparam int unsigned TRIG_COUNT_VALUE_W = SP_EVT_W;
+  localparam int unsigned TRIG_TS_VALUE_LSB = 0;
+  localparam int unsigned TRIG_TS_VALUE_W = 32;
+  localparam int unsigned COMMIT_STATUS_STATE_LSB = 0;
+  localparam int unsigned COMMIT_STATUS_STATE_W = 3;
+  localparam int unsigned COMMIT_STATUS_REASON_LSB = 8;
+  localparam int unsigned COMMIT_STATUS_REASON_W = 4;
+  localparam int unsigned COMMIT_STATUS_REJECT_ERR_LSB = 16;
+  localparam int unsigned COMMIT_STATUS_REJECT_ERR_W = 1;
+  localparam int unsigned COMMIT_COUNT_VALUE_LSB = 0;
+  localparam int unsigned COMMIT_COUNT_VALUE_W = SP_EVT_W;
+  localparam int unsigned TIMESTAMP_HI_VALUE_LSB = 0;
+  localparam int unsigned TIMESTAMP_HI_VALUE_W = 32;
+  localparam int unsigned TIME_LOAD_LO_VALUE_LSB = 0;
+  localparam int unsigned TIME_LOAD_LO_VALUE_W = 32;
+  localparam int unsigned TIME_LOAD_HI_VALUE_LSB = 0;
+  localparam int unsigned TIME_LOAD_HI_VALUE_W = 32;
+  localparam int unsigned TRIG_TS_HI_VALUE_LSB = 0;
+  localparam int unsigned TRIG_TS_HI_VALUE_W = 32;
+  localparam int unsigned FAULT_STICKY_VALUE_LSB = 0;
+  localparam int unsigned FAULT_STICKY_VALUE_W = SP_NUM_FAULTS;
+  localparam int unsigned FF_INFO_FAULT_LSB = 0;
+  localparam int unsigned FF_INFO_FAULT_W = SP_NUM_FAULTS;
+  localparam int unsigned FF_INFO_VALID_LSB = 31;
+  localparam int unsigned FF_INFO_VALID_W = 1;
+  localparam int unsigned FF_TS_VALUE_LSB = 0;
+  localparam int unsigned FF_TS_VALUE_W = 32;
+  localparam int unsigned FF_ID_REQ_ID_LSB = 0;
+  localparam int unsigned FF_ID_REQ_ID_W = 8;
+  localparam int unsigned FF_ID_RSP_ID_LSB = 8;
+  localparam int unsigned FF_ID_RSP_ID_W = 8;
+  localparam int unsigned FF_ADDR_VALUE_LSB = 0;
+  localparam int unsigned FF_ADDR_VALUE_W = SP_ADDR_W;
+  localparam int unsigned FF_TS_HI_VALUE_LSB = 0;
+  localparam int unsigned FF_TS_HI_VALUE_W = 32;
+  localparam int unsigned FF_RSP_INFO_VALID_LSB = 0;
+  localparam int unsigned FF_RSP_INFO_VALID_W = 1;
+  localparam int unsigned FF_RSP_INFO_HIT_LSB = 1;
+  localparam int unsigned FF_RSP_INFO_HIT_W = 1;
+  localparam int unsigned FF_RSP_INFO_EXP_LSB = 2;
+  localparam int unsigned FF_RSP_INFO_EXP_W = 1;
+  localparam int unsigned FF_RSP_INFO_AGE_LSB = 8;
+  localparam int unsigned FF_RSP_INFO_AGE_W = SP_AGE_W;
+  localparam int unsigned FF_RD_ADDR_VALUE_LSB = 0;
+  localparam int unsigned FF_RD_ADDR_VALUE_W = SP_ADDR_W;
+  localparam int unsigned FAULT_COUNT_VALUE_LSB = 0;
+  localparam int unsigned FAULT_COUNT_VALUE_W = SP_EVT_W;
+  localparam int unsigned FF_RDATA_VALUE_LSB = 0;
+  localparam int unsigned FF_RDATA_VALUE_W = SP_DATA_W;
+  localparam int unsigned FF_EXP_DATA_VALUE_LSB = 0;
+  localparam int unsigned FF_EXP_DATA_VALUE_W = SP_DATA_W;
+  localparam int unsigned SERR_INFO_CAUSE_LSB = 0;
+  localparam int unsigned SERR_INFO_CAUSE_W = 3;
+  localparam int unsigned SERR_INFO_COUNT_LSB = 16;
+  localparam int unsigned SERR_INFO_COUNT_W = SP_EVT_W;
+  localparam int unsigned SERR_ADDR_VALUE_LSB = 0;
+  localparam int unsigned SERR_ADDR_VALUE_W = SP_ADDR_W;
+  localparam int unsigned SERR_TS_VALUE_LSB = 0;
+  localparam int unsigned SERR_TS_VALUE_W = 32;
+  localparam int unsigned SERR_TS_HI_VALUE_LSB = 0;
+  localparam int unsigned SERR_TS_HI_VALUE_W = 32;
+  // Configuration region
+  localparam int unsigned CFG_CTRL_CAPTURE_MODE_LSB = 0;
+  localparam int unsigned CFG_CTRL_CAPTURE_MODE_W = 2;
+  localparam int unsigned CFG_CTRL_RAW_WIN_ONLY_LSB = 4;
+  localparam int unsigned CFG_CTRL_RAW_WIN_ONLY_W = 1;
+  localparam int unsigned CFG_CTRL_FAULT_EN_LSB = 8;
+  localparam int unsigned CFG_CTRL_FAULT_EN_W = SP_NUM_FAULTS;
+  localparam int unsigned CFG_CTRL_STAGE_COUNT_LSB = 16;
+  localparam int unsigned CFG_CTRL_STAGE_COUNT_W = 4;
+  localparam int unsigned CFG_PRE_COUNT_VALUE_LSB = 0;
+  localparam int unsigned CFG_PRE_COUNT_VALUE_W = 16;
+  localparam int unsigned CFG_GNT_LIMIT_VALUE_LSB = 0;
+  localparam int unsigned CFG_GNT_LIMIT_VALUE_W = 16;
+  localparam int unsigned CFG_WIN_LO_VALUE_LSB = 0;
+  localparam int unsigned CFG_WIN_LO_VALUE_W = SP_ADDR_W;
+  localparam int unsigned CFG_WIN_HI_VALUE_LSB = 0;
+  localparam int unsigned CFG_WIN_HI_VALUE_W = SP_ADDR_W;
+  // Stage block
+  localparam int unsigned STG_CTRL_CTRL_MASK_LSB = 0;
+  localparam int unsigned STG_CTRL_CTRL_MASK_W = SP_NUM_CTRL;
+  localparam int unsigned STG_CTRL_CTRL_VALUE_LSB = 8;
+  localparam int unsigned STG_CTRL_CTRL_VALUE_W = SP_NUM_CTRL;
+  localparam int unsigned STG_CTRL_FAULT_MASK_LSB = 16;
+  localparam int unsigned STG_CTRL_FAULT_MASK_W = SP_NUM_FAULTS;
+  localparam int unsigned STG_CTRL_RSP_SEL_LSB = 24;
+  localparam int unsigned STG_CTRL_RSP_SEL_W = 1;
+  localparam int unsigned STG_CTRL_INVERT_LSB = 25;
+  localparam int unsigned STG_CTRL_INVERT_W = 1;
+  localparam int unsigned STG_CTRL_CONSECUTIVE_LSB = 26;
+  localparam int unsigned STG_CTRL_CONSECUTIVE_W = 1;
+  localparam int unsigned STG_REPEAT_VALUE_LSB = 0;
+  localparam int unsigned STG_REPEAT_VALUE_W = SP_CNT_W;
+  localparam int unsigned STG_TIMEOUT_VALUE_LSB = 0;
+  localparam int unsigned STG_TIMEOUT_VALUE_W = SP_CNT_W;
+  localparam int unsigned STG_ADDR_MASK_VALUE_LSB = 0;
+  localparam int unsigned STG_ADDR_MASK_VALUE_W = SP_ADDR_W;
+  localparam int unsigned STG_ADDR_VALUE_VALUE_LSB = 0;
+  localparam int unsigned STG_ADDR_VALUE_VALUE_W = SP_ADDR_W;
+  localparam int unsigned STG_DATA_MASK_VALUE_LSB = 0;
+  localparam int unsigned STG_DATA_MASK_VALUE_W = SP_DATA_W;
+  localparam int unsigned STG_DATA_VALUE_VALUE_LSB = 0;
+  localparam int unsigned STG_DATA_VALUE_VALUE_W = SP_DATA_W;
+  localparam int unsigned STG_ID_ID_MASK_LSB = 0;
+  localparam int unsigned STG_ID_ID_MASK_W = SP_ID_W;
+  localparam int unsigned STG_ID_ID_VALUE_LSB = 8;
+  localparam int unsigned STG_ID_ID_VALUE_W = SP_ID_W;
 
   // The trace window starts at the first power of two at or above both 0x1000 and its own size.
   function automatic int unsigned sp_trace_base(int unsigned trace_depth);

@@ -1,5 +1,5 @@
 // tb_cfg_seq: test wrapper of the configuration shadow and the trigger sequencer, wired as in
-// the top level (active and next-cycle configuration into the sequencer, idle_next back).
+// the top level (active configuration into the sequencer, idle_next back).
 // Struct ports are flat vectors and the status bundles are split into fields for the bench.
 
 module tb_cfg_seq
@@ -24,14 +24,14 @@ module tb_cfg_seq
     input  logic                     eval_i,
     input  logic                     sw_trig_i,
     input  logic                     arm_i,
-    input  logic [      SP_TS_W-1:0] ts_i,
+    input  logic [    SP_TIME_W-1:0] ts_i,
     // sequencer outputs
     output logic                     fire_o,
     output logic                     trig_o,
     output logic                     idle_next_o,
     output logic [   SP_STAGE_W-1:0] seq_stage_o,
     output logic [     SP_EVT_W-1:0] trig_count_o,
-    output logic [      SP_TS_W-1:0] trig_ts_o,
+    output logic [    SP_TIME_W-1:0] trig_ts_o,
     // shadow outputs
     output logic [ $bits(cfg_t)-1:0] staged_o,
     output logic [ $bits(cfg_t)-1:0] active_o,
@@ -80,7 +80,6 @@ module tb_cfg_seq
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .cfg_i      (active_cfg),
-      .cfg_next_i (next_cfg),
       .tap_i      (tap_t'(tap_i)),
       .fault_i    (fault_i),
       .eval_i     (eval_i),

@@ -1,0 +1,134 @@
+// ddr3_cfg: configuration of the DDR3 command-timing checker on the common shadow. Validates
+// the staged copy (a zero limit or an out-of-range mode value names its field); a valid
+// COMMIT lands in its command cycle, since the rules use limits only as thresholds.
+
+module ddr3_cfg
+  import cmn_pkg::*;
+  import ddr3_pkg::*;
+  import ddr3_reg_pkg::*;
+#(
+    parameter int unsigned HIST_DEPTH = DT_HIST_DEPTH
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        stg_we_i,
+    input  ddr3_cfg_t                   stg_cfg_i,
+    input  logic                        commit_i,
+    input  logic                        cancel_i,
+    input  logic                        clear_i,
+    output ddr3_cfg_t                   staged_o,
+    output ddr3_cfg_t                   active_o,
+    output cmn_commit_e                 state_o,
+    output logic        [ REASON_W-1:0] reason_o,
+    output logic                        reject_err_o,
+    output logic                        pending_o,
+    output logic        [CMN_EVT_W-1:0] land_count_o,
+    output logic                        landed_o,
+    output logic                        rejected_o
+);
+
+  if (HIST_DEPTH < 2 || HIST_DEPTH > 65536) begin : gen_bad_depth
+    $fatal(1, "ddr3_cfg: HIST_DEPTH must be 2 to 65536 for the 16-bit freeze count");
+  end
+
+  // The package default with the freeze point in the middle of this instance's ring.
+  function automatic ddr3_cfg_t cfg_reset();
+    ddr3_cfg_t cfg;
+    cfg = ddr3_cfg_default();
+    cfg.freeze_count = 16'(HIST_DEPTH / 2);
+    return cfg;
+  endfunction
+
+  localparam ddr3_cfg_t CfgReset = cfg_reset();
+  localparam logic [15:0] FreezeMax = 16'(HIST_DEPTH - 1);
+
+  // Write recovery values MR0 can encode.
+  function automatic logic nwr_ok(logic [4:0] nwr);
+    return nwr inside {5'd5, 5'd6, 5'd7, 5'd8, 5'd10, 5'd12, 5'd14, 5'd16};
+  endfunction
+
+  // Lowest failing reason code of a configuration, REASON_NONE when valid.
+  function automatic logic [REASON_W-1:0] check_cfg(ddr3_cfg_t cfg);
+    logic [REASON_W-1:0] reason;
+    reason = REASON_NONE;
+    if (cfg.t_refi <= DT_REFI_W'(cfg.t_rfc)) begin
+      reason = REASON_REFI_BELOW_RFC;
+    end
+    for (int idx = DDR3_NUM_LIMITS - 1; idx >= 0; idx--) begin
+      if (ddr3_cfg_limit(cfg, idx) == '0) begin
+        reason = REASON_LIMIT0_ZERO + REASON_W'(idx);
+      end
+    end
+    if (!nwr_ok(cfg.nwr)) begin
+      reason = REASON_NWR_BAD;
+    end
+    if (cfg.al_mode == 2'd3) begin
+      reason = REASON_AL_BAD;
+    end
+    if (cfg.cwl < 5'(CWL_MIN) || cfg.cwl > 5'(CWL_MAX)) begin
+      reason = REASON_CWL_BAD;
+    end
+    if (cfg.cl < 5'(CL_MIN) || cfg.cl > 5'(CL_MAX)) begin
+      reason = REASON_CL_BAD;
+    end
+    if (cfg.bl_mode == BLMODE_RSVD) begin
+      reason = REASON_BL_MODE_BAD;
+    end
+    if (cfg.freeze_count > FreezeMax) begin
+      reason = REASON_FREEZE_ABOVE_DEPTH;
+    end
+    return reason;
+  endfunction
+
+  logic      [REASON_W-1:0] staged_reason;
+  ddr3_cfg_t                staged;
+
+  assign staged_reason = check_cfg(staged);
+
+  cmn_cfg_shadow #(
+      .cfg_t    (ddr3_cfg_t),
+      .CFG_RESET(CfgReset),
+      .REASON_W (REASON_W)
+  ) u_shadow (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .stg_we_i       (stg_we_i),
+      .stg_cfg_i      (stg_cfg_i),
+      .commit_i       (commit_i),
+      .cancel_i       (cancel_i),
+      .clear_i        (clear_i),
+      .land_en_i      (1'b1),
+      .staged_valid_i (staged_reason == REASON_NONE),
+      .staged_reason_i(staged_reason),
+      .staged_o       (staged),
+      .active_o       (active_o),
+      .state_o        (state_o),
+      .reason_o       (reason_o),
+      .reject_err_o   (reject_err_o),
+      .pending_o      (pending_o),
+      .land_count_o   (land_count_o),
+      .landed_o       (landed_o),
+      .rejected_o     (rejected_o)
+  );
+
+  assign staged_o = staged;
+
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // The reset set is valid, only valid sets become active, and commits never wait.
+  a_reset_valid :
+  assert property (check_cfg(CfgReset) == REASON_NONE);
+  a_active_valid :
+  assert property (##1 check_cfg(active_o) == REASON_NONE);
+  a_never_pending :
+  assert property (##1 !pending_o);
+  a_commit_decided :
+  assert property (commit_i |-> landed_o || rejected_o);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

@@ -1,0 +1,517 @@
+// ddr3_slave: register map of the DDR3 command-timing checker on the common register front
+// end: identification, commands, status, sticky bits and counters, the first-violation
+// record, the time base, the configuration regions and the history window.
+
+module ddr3_slave
+  import cmn_pkg::*;
+  import ddr3_pkg::*;
+  import ddr3_reg_pkg::*;
+#(
+    parameter int unsigned PHASES = DT_PHASES,
+    parameter int unsigned RANKS = DT_RANKS,
+    parameter int unsigned ROW_W = DT_ROW_W,
+    parameter int unsigned HIST_DEPTH = DT_HIST_DEPTH,
+    localparam int unsigned EntryWords = ddr3_reg_pkg::ddr3_entry_words(PHASES),
+    localparam int unsigned PosW = (HIST_DEPTH > 1) ? $clog2(HIST_DEPTH) : 1,
+    parameter type slv_req_t = cmn_pkg::cmn_slv_req_t,
+    parameter type slv_rsp_t = cmn_pkg::cmn_slv_rsp_t
+) (
+    input  logic                                           clk_i,
+    // The assertions sample rst_ni in their disable iff; that is no synchronous use in logic.
+    // verilator lint_off SYNCASYNCNET
+    input  logic                                           rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  slv_req_t                                       slv_req_i,
+    output logic                                           slv_gnt_o,
+    output slv_rsp_t                                       slv_rsp_o,
+    input  logic        [   CMN_TIME_W-1:0]                time_i,
+    output logic                                           time_load_o,
+    output logic        [   CMN_TIME_W-1:0]                time_load_value_o,
+    output logic                                           cmd_commit_o,
+    output logic                                           cmd_cancel_o,
+    output logic                                           cmd_clear_o,
+    output logic                                           cmd_rearm_o,
+    output logic                                           cmd_sw_trig_o,
+    output logic        [DT_NUM_FAULTS-1:0]                sticky_clr_o,
+    output logic                                           stg_we_o,
+    output ddr3_cfg_t                                      stg_cfg_o,
+    input  ddr3_cfg_t                                      staged_i,
+    input  ddr3_cfg_t                                      active_i,
+    input  cmn_commit_e                                    commit_state_i,
+    input  logic        [     REASON_W-1:0]                commit_reason_i,
+    input  logic                                           reject_err_i,
+    input  logic                                           commit_pending_i,
+    input  logic        [    CMN_EVT_W-1:0]                land_count_i,
+    input  logic        [DT_NUM_FAULTS-1:0]                sticky_i,
+    input  logic        [DT_NUM_FAULTS-1:0][CMN_EVT_W-1:0] count_i,
+    input  logic                                           fv_valid_i,
+    input  ddr3_viol_t                                     fv_i,
+    input  logic        [   CMN_TIME_W-1:0]                fv_time_i,
+    input  logic                                           fault_pin_i,
+    input  cmn_hist_e                                      hist_state_i,
+    input  logic        [           PosW:0]                hist_valid_i,
+    input  logic        [         PosW-1:0]                hist_wptr_i,
+    input  logic                                           hist_trig_placed_i,
+    input  logic        [           PosW:0]                hist_trig_index_i,
+    output logic                                           hist_rd_req_o,
+    output logic        [         PosW-1:0]                hist_rd_index_o,
+    input  logic        [EntryWords*32-1:0]                hist_rdata_i,
+    input  logic                                           evt_fault_i,
+    input  logic                                           evt_frozen_i,
+    input  logic                                           evt_landed_i,
+    input  logic                                           evt_rejected_i,
+    output logic                                           irq_o
+);
+
+  // -----------------------------------------------------------------------------------------
+  // Address map geometry
+  // -----------------------------------------------------------------------------------------
+  localparam int unsigned AddrW = CMN_ADDR_W;
+  localparam int unsigned DataW = CMN_DATA_W;
+  localparam int unsigned WordW = $clog2(EntryWords);
+  localparam int unsigned WindowWords = HIST_DEPTH * EntryWords;
+  localparam int unsigned WindowW = $clog2(WindowWords);
+  localparam int unsigned HistBase = ddr3_hist_base(HIST_DEPTH, PHASES);
+  // The window is aligned to its own size, so its decode is one compare of the upper bits.
+  localparam logic [AddrW-1:0] HistUpper = AddrW'(HistBase >> WindowW);
+  localparam int unsigned CfgOffW = $clog2(REG_CFG_REGION_WORDS);
+  localparam logic [AddrW-1:0] CfgStagedUpper = AddrW'(REG_CFG_STAGED_BASE >> CfgOffW);
+  localparam logic [AddrW-1:0] CfgActiveUpper = AddrW'(REG_CFG_ACTIVE_BASE >> CfgOffW);
+  localparam int unsigned CfgCopyBit = $clog2(REG_CFG_ACTIVE_BASE);
+  localparam int unsigned FixedOffW = REG_FIXED_PAGE_W;
+
+  if ((HIST_DEPTH & (HIST_DEPTH - 1)) != 0 || HIST_DEPTH < 2) begin : gen_bad_depth
+    $fatal(1, "ddr3_slave: HIST_DEPTH must be a power of two of at least 2");
+  end
+  if ((64'(HistBase) * 64'd2) > (64'd1 << AddrW)) begin : gen_bad_window
+    $fatal(1, "ddr3_slave: the history window does not fit the register address space");
+  end
+  if (HIST_DEPTH > 65535) begin : gen_bad_trig_index
+    $fatal(1, "ddr3_slave: HIST_DEPTH must fit the 16-bit trigger index");
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Front end
+  // -----------------------------------------------------------------------------------------
+  logic                         s1_read;
+  logic                         s1_write;
+  logic      [       AddrW-1:0] s1_addr;
+  logic      [       DataW-1:0] s1_wdata;
+  logic      [       DataW-1:0] fixed_value;
+  logic      [       DataW-1:0] cfg_value;
+  logic                         cfg_hit;
+  cmn_serr_e                    rd_cause;
+  cmn_serr_e                    wr_cause;
+  logic                         rd_hist;
+  logic      [       WordW-1:0] hist_word;
+  logic                         irq_enable_we;
+  logic                         irq_pending_we;
+  logic      [DDR3_NUM_IRQ-1:0] irq_event;
+  logic      [DDR3_NUM_IRQ-1:0] irq_enable;
+  logic      [DDR3_NUM_IRQ-1:0] irq_pending;
+  logic                         serr_event;
+  cmn_serr_e                    serr_cause;
+  logic      [       AddrW-1:0] serr_addr;
+  logic      [  CMN_TIME_W-1:0] serr_time;
+  logic      [   CMN_EVT_W-1:0] serr_count;
+
+  always_comb begin
+    irq_event = '0;
+    irq_event[IRQ_FAULT] = evt_fault_i;
+    irq_event[IRQ_HIST_FROZEN] = evt_frozen_i;
+    irq_event[IRQ_COMMIT_LANDED] = evt_landed_i;
+    irq_event[IRQ_COMMIT_REJECTED] = evt_rejected_i;
+  end
+
+  cmn_reg_front #(
+      .ADDR_W         (AddrW),
+      .DATA_W         (DataW),
+      .ID_W           (CMN_ID_W),
+      .NUM_IRQ        (DDR3_NUM_IRQ),
+      .IRQ_SLAVE_ERROR(IRQ_SLAVE_ERROR),
+      .RAM_WORDS      (EntryWords),
+      .slv_req_t      (slv_req_t),
+      .slv_rsp_t      (slv_rsp_t)
+  ) u_front (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .slv_req_i       (slv_req_i),
+      .slv_gnt_o       (slv_gnt_o),
+      .slv_rsp_o       (slv_rsp_o),
+      .s1_read_o       (s1_read),
+      .s1_write_o      (s1_write),
+      .s1_addr_o       (s1_addr),
+      .s1_wdata_o      (s1_wdata),
+      .rd_value_a_i    (fixed_value),
+      .rd_value_b_i    (cfg_value),
+      .rd_sel_b_i      (cfg_hit),
+      .rd_cause_i      (rd_cause),
+      .rd_ram_i        (rd_hist),
+      .rd_word_i       (hist_word),
+      .ram_rdata_i     (hist_rdata_i),
+      .wr_cause_i      (wr_cause),
+      .time_i          (time_i),
+      .clear_i         (cmd_clear_o),
+      .irq_event_i     (irq_event),
+      .irq_enable_we_i (irq_enable_we),
+      .irq_pending_we_i(irq_pending_we),
+      .serr_event_o    (serr_event),
+      .serr_cause_o    (serr_cause),
+      .serr_addr_o     (serr_addr),
+      .serr_time_o     (serr_time),
+      .serr_count_o    (serr_count),
+      .irq_enable_o    (irq_enable),
+      .irq_pending_o   (irq_pending),
+      .irq_o           (irq_o)
+  );
+
+  // -----------------------------------------------------------------------------------------
+  // Configuration region layout (same for the staged and the active copy)
+  // -----------------------------------------------------------------------------------------
+  function automatic logic cfg_offset_mapped(logic [CfgOffW-1:0] offset);
+    return (offset == CfgOffW'(CFG_FAULT_EN)) || (offset == CfgOffW'(CFG_CTRL)) ||
+        (offset == CfgOffW'(CFG_MODE)) ||
+        ((32'(offset) >= CFG_LIMIT0) && (32'(offset) < CFG_LIMIT0 + DDR3_NUM_LIMITS));
+  endfunction
+
+  function automatic logic [DataW-1:0] cfg_read(ddr3_cfg_t cfg, logic [CfgOffW-1:0] offset);
+    logic [DataW-1:0] value;
+    value = '0;
+    case (offset)
+      CfgOffW'(CFG_FAULT_EN): value[FAULT_EN_LSB+:FAULT_EN_W] = cfg.fault_en;
+      CfgOffW'(CFG_CTRL): begin
+        value[CTRL_TRIG_IN_EN_LSB+:CTRL_TRIG_IN_EN_W] = cfg.trig_in_en;
+        value[CTRL_FREEZE_COUNT_LSB+:CTRL_FREEZE_COUNT_W] = cfg.freeze_count;
+      end
+      CfgOffW'(CFG_MODE): begin
+        value[MODE_BL_MODE_LSB+:MODE_BL_MODE_W] = cfg.bl_mode;
+        value[MODE_AL_MODE_LSB+:MODE_AL_MODE_W] = cfg.al_mode;
+        value[MODE_CL_LSB+:MODE_CL_W] = cfg.cl;
+        value[MODE_CWL_LSB+:MODE_CWL_W] = cfg.cwl;
+        value[MODE_NWR_LSB+:MODE_NWR_W] = cfg.nwr;
+      end
+      default: begin
+        for (int unsigned idx = 0; idx < DDR3_NUM_LIMITS; idx++) begin
+          if (32'(offset) == CFG_LIMIT0 + idx) begin
+            value[REFI_LSB+:REFI_W] = ddr3_cfg_limit(cfg, idx);
+          end
+        end
+      end
+    endcase
+    return value;
+  endfunction
+
+  // The staged copy with the addressed field replaced; reserved bits of the word are ignored.
+  function automatic ddr3_cfg_t cfg_merge(ddr3_cfg_t cfg, logic [CfgOffW-1:0] offset,
+                                          logic [DataW-1:0] wdata);
+    ddr3_cfg_t merged;
+    merged = cfg;
+    case (offset)
+      CfgOffW'(CFG_FAULT_EN): merged.fault_en = wdata[FAULT_EN_LSB+:FAULT_EN_W];
+      CfgOffW'(CFG_CTRL): begin
+        merged.trig_in_en   = wdata[CTRL_TRIG_IN_EN_LSB];
+        merged.freeze_count = wdata[CTRL_FREEZE_COUNT_LSB+:CTRL_FREEZE_COUNT_W];
+      end
+      CfgOffW'(CFG_MODE): begin
+        merged.bl_mode = bl_mode_e'(wdata[MODE_BL_MODE_LSB+:MODE_BL_MODE_W]);
+        merged.al_mode = wdata[MODE_AL_MODE_LSB+:MODE_AL_MODE_W];
+        merged.cl      = wdata[MODE_CL_LSB+:MODE_CL_W];
+        merged.cwl     = wdata[MODE_CWL_LSB+:MODE_CWL_W];
+        merged.nwr     = wdata[MODE_NWR_LSB+:MODE_NWR_W];
+      end
+      default: begin
+        for (int unsigned idx = 0; idx < DDR3_NUM_LIMITS; idx++) begin
+          if (32'(offset) == CFG_LIMIT0 + idx) begin
+            merged = ddr3_cfg_set_limit(cfg, idx, wdata[REFI_LSB+:REFI_W]);
+          end
+        end
+      end
+    endcase
+    return merged;
+  endfunction
+
+  // -----------------------------------------------------------------------------------------
+  // S1 decode: fixed registers in the low page, decoded from the low address bits
+  // -----------------------------------------------------------------------------------------
+  logic                 low_page;
+  logic [FixedOffW-1:0] fixed_off;
+  logic                 fixed_known;
+  logic                 fixed_hit;
+  logic                 fixed_wr_ok;
+  logic [         31:0] ts_hi_q;
+  logic [         31:0] fv_hi_q;
+  logic [         31:0] serr_hi_q;
+  logic [         31:0] load_lo_q;
+
+  assign low_page  = (s1_addr >> FixedOffW) == '0;
+  assign fixed_off = s1_addr[FixedOffW-1:0];
+  assign fixed_hit = low_page && fixed_known;
+
+  always_comb begin
+    fixed_known = 1'b1;
+    fixed_wr_ok = 1'b0;
+    fixed_value = '0;
+    case (fixed_off)
+      FixedOffW'(REG_MAGIC): fixed_value = DDR3_MAGIC;
+      FixedOffW'(REG_VERSION): fixed_value = DDR3_VERSION;
+      FixedOffW'(REG_PARAM): begin
+        fixed_value[PARAM_PHASES_LSB+:PARAM_PHASES_W] = PARAM_PHASES_W'(PHASES);
+        fixed_value[PARAM_RANKS_LSB+:PARAM_RANKS_W] = PARAM_RANKS_W'(RANKS);
+        fixed_value[PARAM_ROW_W_LSB+:PARAM_ROW_W_W] = PARAM_ROW_W_W'(ROW_W);
+        fixed_value[PARAM_ENTRY_WORDS_LSB+:PARAM_ENTRY_WORDS_W] = PARAM_ENTRY_WORDS_W'(EntryWords);
+      end
+      FixedOffW'(REG_PARAM_DEPTH): fixed_value = HIST_DEPTH;
+      FixedOffW'(REG_PARAM_HIST_BASE): fixed_value = HistBase;
+      FixedOffW'(REG_PARAM_CODES): begin
+        fixed_value[PARAM_CODES_FAULTS_LSB+:PARAM_CODES_FAULTS_W] =
+            PARAM_CODES_FAULTS_W'(DT_NUM_FAULTS);
+        fixed_value[PARAM_CODES_CNT_W_LSB+:PARAM_CODES_CNT_W_W] = PARAM_CODES_CNT_W_W'(CMN_EVT_W);
+        fixed_value[PARAM_CODES_REASONS_LSB+:PARAM_CODES_REASONS_W] =
+            PARAM_CODES_REASONS_W'(DDR3_NUM_REASONS);
+      end
+      FixedOffW'(REG_COMMAND): fixed_wr_ok = 1'b1;
+      FixedOffW'(REG_IRQ_ENABLE): begin
+        fixed_wr_ok = 1'b1;
+        fixed_value[IRQ_LSB+:IRQ_W] = irq_enable;
+      end
+      FixedOffW'(REG_IRQ_PENDING): begin
+        fixed_wr_ok = 1'b1;
+        fixed_value[IRQ_LSB+:IRQ_W] = irq_pending;
+      end
+      FixedOffW'(REG_STATUS): begin
+        fixed_value[STATUS_HIST_STATE_LSB+:STATUS_HIST_STATE_W] = hist_state_i;
+        fixed_value[STATUS_FAULT_LSB] = fault_pin_i;
+        fixed_value[STATUS_FV_VALID_LSB] = fv_valid_i;
+        fixed_value[STATUS_TRIG_PLACED_LSB] = hist_trig_placed_i;
+      end
+      FixedOffW'(REG_HIST_VALID): fixed_value = 32'(hist_valid_i);
+      FixedOffW'(REG_HIST_WPTR): fixed_value = 32'(hist_wptr_i);
+      FixedOffW'(REG_HIST_TRIG): begin
+        fixed_value[HIST_TRIG_INDEX_LSB+:HIST_TRIG_INDEX_W] = HIST_TRIG_INDEX_W'(hist_trig_index_i);
+        fixed_value[HIST_TRIG_PLACED_LSB] = hist_trig_placed_i;
+      end
+      FixedOffW'(REG_TIMESTAMP): fixed_value = time_i[31:0];
+      FixedOffW'(REG_TIMESTAMP_HI): fixed_value = ts_hi_q;
+      FixedOffW'(REG_TIME_LOAD_LO): begin
+        fixed_wr_ok = 1'b1;
+        fixed_value = load_lo_q;
+      end
+      FixedOffW'(REG_TIME_LOAD_HI): fixed_wr_ok = 1'b1;
+      FixedOffW'(REG_COMMIT_STATUS): begin
+        fixed_value[COMMIT_STATUS_STATE_LSB+:COMMIT_STATUS_STATE_W] = commit_state_i;
+        fixed_value[COMMIT_STATUS_REASON_LSB+:COMMIT_STATUS_REASON_W] = commit_reason_i;
+        fixed_value[COMMIT_STATUS_REJECT_ERR_LSB] = reject_err_i;
+      end
+      FixedOffW'(REG_COMMIT_COUNT): fixed_value[COUNT_LSB+:COUNT_W] = land_count_i;
+      FixedOffW'(REG_FAULT_STICKY): begin
+        fixed_wr_ok = 1'b1;
+        fixed_value[FAULT_STICKY_LSB+:FAULT_STICKY_W] = sticky_i;
+      end
+      FixedOffW'(REG_FV_INFO): begin
+        fixed_value[FV_INFO_CODE_LSB+:FV_INFO_CODE_W] = fv_i.code;
+        fixed_value[FV_INFO_RANK_LSB+:FV_INFO_RANK_W] = fv_i.rank;
+        fixed_value[FV_INFO_BANK_LSB+:FV_INFO_BANK_W] = fv_i.bank;
+        fixed_value[FV_INFO_CMD_LSB+:FV_INFO_CMD_W] = fv_i.cmd;
+        fixed_value[FV_INFO_SLOT_LSB+:FV_INFO_SLOT_W] = fv_i.slot;
+        fixed_value[FV_INFO_VALID_LSB] = fv_valid_i;
+      end
+      FixedOffW'(REG_FV_ADDR): fixed_value[FV_ADDR_LSB+:FV_ADDR_W] = fv_i.addr;
+      FixedOffW'(REG_FV_SHORTFALL): fixed_value[FV_SHORTFALL_LSB+:FV_SHORTFALL_W] = fv_i.shortfall;
+      FixedOffW'(REG_FV_TIME): fixed_value = fv_time_i[31:0];
+      FixedOffW'(REG_FV_TIME_HI): fixed_value = fv_hi_q;
+      FixedOffW'(REG_SERR_INFO): begin
+        fixed_value[SERR_INFO_CAUSE_LSB+:SERR_INFO_CAUSE_W] = serr_cause;
+        fixed_value[SERR_INFO_COUNT_LSB+:SERR_INFO_COUNT_W] = serr_count;
+      end
+      FixedOffW'(REG_SERR_ADDR): fixed_value[SERR_ADDR_LSB+:SERR_ADDR_W] = serr_addr;
+      FixedOffW'(REG_SERR_TIME): fixed_value = serr_time[31:0];
+      FixedOffW'(REG_SERR_TIME_HI): fixed_value = serr_hi_q;
+      default: begin
+        fixed_known = 1'b0;
+        for (int code = 0; code < DT_NUM_FAULTS; code++) begin
+          if (fixed_off == FixedOffW'(REG_FAULT_COUNT0 + code)) begin
+            fixed_known = 1'b1;
+            fixed_value[COUNT_LSB+:COUNT_W] = count_i[code];
+          end
+        end
+      end
+    endcase
+  end
+
+  // Configuration regions and the history window.
+  logic               cfg_staged_hit;
+  logic               cfg_active_hit;
+  logic [CfgOffW-1:0] cfg_offset;
+  logic               hist_hit;
+  logic               hist_running;
+  logic               hist_in_range;
+  logic [   PosW-1:0] hist_index;
+
+  assign cfg_offset = s1_addr[CfgOffW-1:0];
+  assign cfg_staged_hit = (s1_addr >> CfgOffW) == CfgStagedUpper && cfg_offset_mapped(cfg_offset);
+  assign cfg_active_hit = (s1_addr >> CfgOffW) == CfgActiveUpper && cfg_offset_mapped(cfg_offset);
+  assign cfg_hit = cfg_staged_hit || cfg_active_hit;
+  // The two regions differ in one address bit, so the copy select comes from a request flop
+  // and one layout decode serves both.
+  assign cfg_value = cfg_read(s1_addr[CfgCopyBit] ? active_i : staged_i, cfg_offset);
+
+  assign hist_hit = (s1_addr >> WindowW) == HistUpper;
+  assign hist_index = s1_addr[WindowW-1:WordW];
+  assign hist_word = s1_addr[WordW-1:0];
+  assign hist_running = hist_state_i != CMN_HIST_FROZEN;
+  assign hist_in_range = (PosW + 1)'(hist_index) < hist_valid_i;
+
+  // Read outcome: a running history is reported before the range.
+  always_comb begin
+    rd_cause = CMN_SERR_NONE;
+    rd_hist  = 1'b0;
+    if (fixed_hit || cfg_hit) begin
+      rd_cause = CMN_SERR_NONE;
+    end else if (hist_hit) begin
+      if (hist_running) begin
+        rd_cause = CMN_SERR_RD_HIST_RUNNING;
+      end else if (!hist_in_range) begin
+        rd_cause = CMN_SERR_RD_HIST_RANGE;
+      end else begin
+        rd_hist = 1'b1;
+      end
+    end else begin
+      rd_cause = CMN_SERR_RD_UNMAPPED;
+    end
+  end
+
+  // Write outcome: one action or one error. Each writable register is decoded straight from
+  // the low-page bits.
+  logic wr_command;
+  logic wr_sticky;
+  logic wr_load_lo;
+  logic wr_load_hi;
+  logic wr_staged;
+  logic cmd_code_bad;
+  logic [COMMAND_CODE_W-1:0] cmd_code;
+
+  assign cmd_code = s1_wdata[COMMAND_CODE_LSB+:COMMAND_CODE_W];
+  assign wr_command = low_page && (fixed_off == FixedOffW'(REG_COMMAND));
+  assign irq_enable_we = low_page && (fixed_off == FixedOffW'(REG_IRQ_ENABLE));
+  assign irq_pending_we = low_page && (fixed_off == FixedOffW'(REG_IRQ_PENDING));
+  assign wr_sticky = low_page && (fixed_off == FixedOffW'(REG_FAULT_STICKY));
+  assign wr_load_lo = low_page && (fixed_off == FixedOffW'(REG_TIME_LOAD_LO));
+  assign wr_load_hi = low_page && (fixed_off == FixedOffW'(REG_TIME_LOAD_HI));
+  // Codes 0 and 6..15 name no command.
+  assign cmd_code_bad = (cmd_code < CMD_COMMIT) || (cmd_code > CMD_SW_TRIGGER);
+
+  always_comb begin
+    wr_cause  = CMN_SERR_NONE;
+    wr_staged = 1'b0;
+    if (fixed_hit) begin
+      if (!fixed_wr_ok) begin
+        wr_cause = CMN_SERR_WR_READ_ONLY;
+      end else if (wr_command && cmd_code_bad) begin
+        wr_cause = CMN_SERR_WR_BAD_COMMAND;
+      end
+    end else if (cfg_staged_hit) begin
+      if (commit_pending_i) begin
+        wr_cause = CMN_SERR_WR_STAGED_LOCKED;
+      end else begin
+        wr_staged = 1'b1;
+      end
+    end else if (cfg_active_hit || hist_hit) begin
+      wr_cause = CMN_SERR_WR_READ_ONLY;
+    end else begin
+      wr_cause = CMN_SERR_WR_UNMAPPED;
+    end
+  end
+
+  logic s1_cmd;
+
+  assign s1_cmd = s1_write && wr_command && !cmd_code_bad;
+  assign cmd_commit_o = s1_cmd && cmd_code == CMD_COMMIT;
+  assign cmd_cancel_o = s1_cmd && cmd_code == CMD_CANCEL;
+  assign cmd_clear_o = s1_cmd && cmd_code == CMD_CLEAR;
+  assign cmd_rearm_o = s1_cmd && cmd_code == CMD_REARM;
+  assign cmd_sw_trig_o = s1_cmd && cmd_code == CMD_SW_TRIGGER;
+
+  assign sticky_clr_o = (s1_write && wr_sticky) ? s1_wdata[FAULT_STICKY_LSB+:FAULT_STICKY_W] : '0;
+
+  assign stg_we_o = s1_write && wr_staged;
+  assign stg_cfg_o = cfg_merge(staged_i, cfg_offset, s1_wdata);
+
+  assign hist_rd_req_o = s1_read && rd_hist;
+  assign hist_rd_index_o = hist_index;
+
+  // Time base load: the high word's write loads both words at the end of its S1 cycle.
+  assign time_load_o = s1_write && wr_load_hi;
+  assign time_load_value_o = {s1_wdata[31:0], load_lo_q};
+
+  // -----------------------------------------------------------------------------------------
+  // Load register and high-word latches: a low-word read copies the high word of its cycle.
+  // -----------------------------------------------------------------------------------------
+  logic rd_ts_lo;
+  logic rd_fv_lo;
+  logic rd_serr_lo;
+
+  assign rd_ts_lo   = s1_read && low_page && (fixed_off == FixedOffW'(REG_TIMESTAMP));
+  assign rd_fv_lo   = s1_read && low_page && (fixed_off == FixedOffW'(REG_FV_TIME));
+  assign rd_serr_lo = s1_read && low_page && (fixed_off == FixedOffW'(REG_SERR_TIME));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_lo_q <= '0;
+      ts_hi_q   <= '0;
+      fv_hi_q   <= '0;
+      serr_hi_q <= '0;
+    end else begin
+      if (s1_write && wr_load_lo) begin
+        load_lo_q <= s1_wdata[31:0];
+      end
+      if (rd_ts_lo) begin
+        ts_hi_q <= time_i[63:32];
+      end
+      if (rd_fv_lo) begin
+        fv_hi_q <= fv_time_i[63:32];
+      end
+      if (rd_serr_lo) begin
+        serr_hi_q <= serr_time[63:32];
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // One request per cycle: at most one command, staged write, W1C, load or history read.
+  a_one_action :
+  assert property ($onehot0(
+      {
+        cmd_commit_o,
+        cmd_cancel_o,
+        cmd_clear_o,
+        cmd_rearm_o,
+        cmd_sw_trig_o,
+        stg_we_o,
+        |sticky_clr_o,
+        time_load_o,
+        hist_rd_req_o
+      }
+  ));
+  // Capture and readout never share the RAM port; reads only of held entries.
+  a_no_read_while_running :
+  assert property (hist_rd_req_o |-> hist_state_i == CMN_HIST_FROZEN);
+  a_read_in_range :
+  assert property (hist_rd_req_o |-> (PosW + 1)'(hist_rd_index_o) < hist_valid_i);
+  // A dropped write acts on nothing; an error is logged by the front end.
+  a_bad_write_no_action :
+  assert property (s1_write && wr_cause != CMN_SERR_NONE |-> !stg_we_o && !s1_cmd &&
+                   sticky_clr_o == '0 && !time_load_o);
+  a_error_event :
+  assert property (serr_event == ((s1_read && rd_cause != CMN_SERR_NONE) ||
+                                  (s1_write && wr_cause != CMN_SERR_NONE)));
+  a_no_staged_write_while_pending :
+  assert property (stg_we_o |-> !commit_pending_i);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

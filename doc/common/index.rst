@@ -1,0 +1,231 @@
+Common pieces (``common/``)
+===========================
+
+Pieces that several instruments of the project use in the same form live once in
+``common/rtl/`` (prefix ``cmn_``, listed in ``common/rtl/common.f``). Each block's file list
+includes them by relative path; no block reads another block's folder. Each piece is generic:
+widths, depths and the record or configuration struct are parameters, so the DDR3 checker and
+the AXI4 checker bank use the same files. The conventions are survey_probe's
+(:doc:`../protocols`, :doc:`../registers`, :doc:`../errors`, :doc:`../shadow`,
+:doc:`../timebase`).
+
+====================== ======================= ==============================================
+file                   module                  does
+====================== ======================= ==============================================
+``cmn_pkg.sv``         package ``cmn_pkg``     register port structs, slave error causes,
+                                               commit and history states
+``cmn_timebase.sv``    ``cmn_timebase``        64-bit time base (:doc:`../timebase`)
+``cmn_reg_front.sv``   ``cmn_reg_front``       register port front end: grant, request
+                                               flops, S1 hand-off, read pipeline, error log,
+                                               interrupts
+``cmn_status_bank.sv`` ``cmn_status_bank``     per-code enables, sticky bits, counters,
+                                               first-violation record, fault pin
+``cmn_cfg_shadow.sv``  ``cmn_cfg_shadow``      staged and active configuration, COMMIT
+``cmn_hist_ring.sv``   ``cmn_hist_ring``       history ring: record, freeze, read out, re-arm
+``cmn_hist_ram.sv``    ``cmn_hist_ram``        RAM wrapper of the ring: flops or ASAP7 macro
+====================== ======================= ==============================================
+
+All pieces have one clock ``clk_i`` and the active-low asynchronous reset ``rst_ni``; every
+control flop is reset, data flops are not. Each ends with its assertions (``ifndef
+SYNTHESIS``). "F" in a table marks an output driven straight by a flop.
+
+Package ``cmn_pkg``
+-------------------
+
+* ``cmn_slv_req_t`` (``req``, ``we``, ``addr[15:0]``, ``wdata[31:0]``, ``id[3:0]``) and
+  ``cmn_slv_rsp_t`` (``rvalid``, ``rdata[31:0]``, ``id[3:0]``, ``err``): the default register
+  port structs. A block may pass its own with the same field names.
+* ``cmn_serr_e`` slave error causes: 0 NONE, 1 ``RD_UNMAPPED``, 2 ``RD_HIST_RUNNING``,
+  3 ``RD_HIST_RANGE``, 4 ``WR_UNMAPPED``, 5 ``WR_READ_ONLY``, 6 ``WR_STAGED_LOCKED``,
+  7 ``WR_BAD_COMMAND``.
+* ``cmn_commit_e``: 0 NONE, 1 PENDING, 2 LANDED, 3 REJECTED, 4 CANCELLED.
+* ``cmn_hist_e``: 0 RECORDING, 1 POST (triggered, writing the entries after it), 2 FROZEN.
+
+Register front end (``cmn_reg_front``)
+--------------------------------------
+
+The survey_probe slave protocol (:doc:`../protocols`): the request registered at every edge,
+``gnt`` from a flop (low in reset and in the first cycle after it, then always high), one
+request per cycle, posted writes acting in S1, one response per read in request order with
+the request's ``id``, ``rvalid`` in the fourth cycle after the handshake, ``err`` with zero
+``rdata`` on a bad read, every response field zero while ``rvalid`` is low. A reset drops
+reads in flight.
+
+::
+
+   cycle     R          R+1 (S1)              R+2 (S2)          R+3 (S3)        R+4
+   front     req flops  s1_* to the block;    value select      word select     rsp flops
+             gnt flop   block returns values  (a or b)          (RAM or value)  rvalid
+                        and causes (comb.)
+   RAM path             block: ring read req  RAM input flops   macro data      
+                        from s1_addr          -> macro edge     ram_rdata_i
+
+The block decodes S1 itself and hands the results back in the same cycle: the read value in
+two halves (``rd_value_a_i``, ``rd_value_b_i``, ``rd_sel_b_i``: S2 picks one, so a wide read
+multiplexer is split over two stages), the read's error cause, whether the read is a RAM read
+and which word of the RAM line it takes, and the write's error cause. A read with a cause is
+answered ``err`` with zero data; a write with a cause is dropped by the block (it performs
+no action) and both are logged here.
+
+Slave error log: cause, address and 64-bit ``time_i`` of the first error since reset or
+``clear_i``, and a 16-bit saturating count of every error. An error in the cycle of
+``clear_i`` is counted after the clear (count 1, and it is the first).
+
+Interrupts: ``NUM_IRQ`` pending bits and enables. ``irq_event_i`` sets pending bits in the
+cycle of the event; bit ``IRQ_SLAVE_ERROR`` is also set by this unit's own logged errors. A
+write decoded by the block as the enable register (``irq_enable_we_i``) loads the enables
+from ``s1_wdata_o``; a write decoded as the pending register (``irq_pending_we_i``) clears the
+bits written 1, and an event in the same cycle keeps its bit set. ``irq_o`` is a flop of
+``|(pending & enable)`` after the cycle's update.
+
+======================= ==== ====================== ==========================================
+port                    dir  type                   meaning
+======================= ==== ====================== ==========================================
+``slv_req_i``           in   slv_req_t              register port request
+``slv_gnt_o``           out  logic                  F grant
+``slv_rsp_o``           out  slv_rsp_t              F response
+``s1_read_o``           out  logic                  F a read is in S1
+``s1_write_o``          out  logic                  F a write is in S1
+``s1_addr_o``           out  [ADDR_W-1:0]           F its address
+``s1_wdata_o``          out  [DATA_W-1:0]           F its write data
+``rd_value_a_i``        in   [DATA_W-1:0]           S1 read value, half a
+``rd_value_b_i``        in   [DATA_W-1:0]           S1 read value, half b
+``rd_sel_b_i``          in   logic                  S1 the value is half b
+``rd_cause_i``          in   cmn_serr_e             S1 read error cause (NONE: good)
+``rd_ram_i``            in   logic                  S1 the read's data comes from the RAM
+``rd_word_i``           in   [WORD_W-1:0]           S1 word of the RAM line
+``ram_rdata_i``         in   [RAM_WORDS*DATA_W-1:0] S3 the RAM line (word k at bits 32k up)
+``wr_cause_i``          in   cmn_serr_e             S1 write error cause (NONE: good)
+``time_i``              in   [63:0]                 time of this cycle
+``clear_i``             in   logic                  S1 CLEAR: empties the error log
+``irq_event_i``         in   [NUM_IRQ-1:0]          interrupt events of this cycle
+``irq_enable_we_i``     in   logic                  S1 write of the enables
+``irq_pending_we_i``    in   logic                  S1 write-one-to-clear of the pending bits
+``serr_event_o``        out  logic                  S1 this cycle logs an error
+``serr_cause_o``        out  cmn_serr_e             F first cause
+``serr_addr_o``         out  [ADDR_W-1:0]           F first address
+``serr_time_o``         out  [63:0]                 F first time (S1 cycle)
+``serr_count_o``        out  [15:0]                 F error count, saturating
+``irq_enable_o``        out  [NUM_IRQ-1:0]          F enables (reset 0)
+``irq_pending_o``       out  [NUM_IRQ-1:0]          F pending (reset 0)
+``irq_o``               out  logic                  F enabled cause pending
+======================= ==== ====================== ==========================================
+
+Parameters: ``ADDR_W`` (up to 32), ``DATA_W`` (32), ``ID_W``, ``NUM_IRQ``,
+``IRQ_SLAVE_ERROR``, ``RAM_WORDS`` (a power of two; ``WORD_W`` is its log2, at least 1),
+``slv_req_t``, ``slv_rsp_t``; field widths are checked against the types at elaboration.
+
+Status bank (``cmn_status_bank``)
+---------------------------------
+
+``NUM_CODES`` fault codes. ``fault_i`` is the E-stage fault vector of the cycle; it is gated
+by ``en_i`` (a disabled code is ignored everywhere). Per code: a sticky bit (set by its
+fault, cleared by a one in ``sticky_clr_i`` or by ``clear_i``; a fault in the clear's cycle
+keeps it set) and a 16-bit saturating counter (``clear_i`` restarts it at the fault of that
+cycle, 0 or 1). The first-violation record (``rec_i``, type parameter ``rec_t``, with
+``time_i``) is captured at the first cycle with an enabled fault since reset or
+``clear_i``, and held until the next ``clear_i``; in a clear cycle with a fault the cycle's
+record is captured. ``fault_pin_o`` is a flop, high while an enabled code's sticky bit is
+set (after this cycle's update).
+
+=================== ==== ============================== ======================================
+port                dir  type                           meaning
+=================== ==== ============================== ======================================
+``fault_i``         in   [NUM_CODES-1:0]                E faults of this cycle
+``en_i``            in   [NUM_CODES-1:0]                enables (active configuration)
+``rec_i``           in   rec_t                          E record of this cycle's first fault
+``time_i``          in   [63:0]                         time stamped into the record
+``clear_i``         in   logic                          CLEAR
+``sticky_clr_i``    in   [NUM_CODES-1:0]                write-one-to-clear of sticky bits
+``fault_o``         out  [NUM_CODES-1:0]                E enabled faults (``fault_i & en_i``)
+``any_o``           out  logic                          E an enabled fault this cycle
+``sticky_o``        out  [NUM_CODES-1:0]                F sticky bits
+``count_o``         out  [NUM_CODES-1:0][15:0]          F counters
+``first_valid_o``   out  logic                          F the record holds a violation
+``first_rec_o``     out  rec_t                          F the record (0 while empty)
+``first_time_o``    out  [63:0]                         F its time (0 while empty)
+``fault_pin_o``     out  logic                          F an enabled sticky bit is set
+=================== ==== ============================== ======================================
+
+Configuration shadow (``cmn_cfg_shadow``)
+-----------------------------------------
+
+Holds the block's one configuration struct (type parameter ``cfg_t``, reset value
+``CFG_RESET``) twice, staged and active, and follows :doc:`../shadow` with one difference:
+the block decides when a commit may land (``land_en_i``, survey_probe's ``idle_next``;
+blocks whose checks use one set per cycle tie it high and a valid commit lands in its
+command cycle). The block validates the staged copy itself and hands in ``staged_valid_i``
+and ``staged_reason_i`` (its lowest failing reason code, 0 when valid), computed from
+``staged_o``.
+
+* COMMIT without a pending commit: invalid, REJECTED with the reason, sticky reject error,
+  ``rejected_o``; valid, it lands at the end of the first cycle with ``land_en_i`` (its
+  command cycle included), else PENDING. A landing copies the whole staged copy into the
+  active copy at one edge, counts in the 16-bit saturating landed-commit counter and raises
+  ``landed_o``. A COMMIT while pending changes nothing.
+* CANCEL with a pending commit: CANCELLED, no landing in its cycle.
+* Staged writes are dropped while pending and in a COMMIT cycle (the copy that lands is the
+  copy validated). The block logs them as ``WR_STAGED_LOCKED`` using ``pending_o``.
+* CLEAR clears the reject error and the landed-commit counter (a landing in its cycle counts
+  1), not the state or the reason. The reason is nonzero exactly while the state is REJECTED.
+
+Ports: ``stg_we_i``, ``stg_cfg_i`` (the whole staged copy with the written field merged),
+``commit_i``, ``cancel_i``, ``clear_i``, ``land_en_i``, ``staged_valid_i``,
+``staged_reason_i[REASON_W-1:0]``; outputs (all F but the two events) ``staged_o``,
+``active_o``, ``state_o``, ``reason_o``, ``reject_err_o``, ``pending_o``,
+``land_count_o[15:0]``, ``landed_o`` and ``rejected_o`` (events of this cycle).
+
+History ring (``cmn_hist_ring``) and its RAM (``cmn_hist_ram``)
+---------------------------------------------------------------
+
+The last ``DEPTH`` entries (``WIDTH`` bits each) of the cycles the block marks with
+``wr_i``, one entry per such cycle, written with no loss: the ring registers ``wr_i`` and
+``entry_i`` into the RAM's input flops at the end of the cycle, and the RAM writes them at
+the next edge.
+
+::
+
+          trig_i (and RECORDING)            freeze_count_i more entries written
+   RECORDING ─────────────────────► POST ───────────────────────────────► FROZEN
+       ▲      (freeze_count_i = 0: straight to FROZEN)                       │
+       └───────────────────────────────── rearm_i ───────────────────────────┘
+
+* RECORDING (reset state): every marked cycle writes an entry; the ring keeps the newest
+  ``DEPTH``.
+* ``trig_i`` while RECORDING is the trigger (the block drives it with the first enabled
+  violation, the external trigger and the software trigger). The trigger cycle's own entry
+  (if it writes one) is kept; ``freeze_count_i`` (0 to ``DEPTH - 1``, the block validates
+  it; the value of the trigger cycle counts) more entries are written after it, then the
+  ring is FROZEN: no more writes. With ``freeze_count_i = 0`` it is FROZEN at the end of the
+  trigger cycle. ``trig_i`` in POST or FROZEN changes nothing.
+* ``rearm_i`` (any state) empties the ring (valid count 0, write position 0) and returns to
+  RECORDING at the end of its cycle; a marked cycle in the same cycle is not written.
+  ``frozen_o`` marks the cycle of entry into FROZEN.
+* Read: ``rd_req_i`` with ``rd_index_i`` (0 = oldest valid entry) loads the RAM's input
+  flops at the end of the cycle; the RAM is read at the next edge, and ``rd_data_o`` holds
+  the entry from the cycle after that until the next read (two cycles after the request:
+  the front end's S3). The block requests only in FROZEN and for an index below the valid
+  count; capture and readout never share the RAM port in one cycle, by construction.
+* Status: ``state_o``, ``valid_o`` (entries held, up to ``DEPTH``), ``wptr_o`` (next
+  position written), ``trig_placed_o`` (a trigger since the last re-arm) and
+  ``trig_index_o``: the index (0 = oldest) of the first entry written in or after the
+  trigger cycle, equal to ``valid_o`` when none was.
+
+``cmn_hist_ram`` is one synchronous port (``en_i``, ``we_i``, ``addr_i``, ``wdata_i``,
+``rdata_o``) with a one-cycle read latency; read data holds until the next read. It maps a
+parameter set as follows and stops elaboration for any other:
+
+======================================= ==================================================
+parameters                              built from
+======================================= ==================================================
+``WIDTH * DEPTH <= 4096``               flops (a behavioural array)
+``WIDTH <= 128``, ``DEPTH % 256 == 0``  ``fakeram_256x128`` banks (256 x 128), only the
+                                        addressed bank enabled
+``WIDTH <= 256``, ``DEPTH % 64 == 0``   ``fakeram7_64x256`` banks (64 x 256)
+======================================= ==================================================
+
+The macros are one port (``clk``, ``ce_in``, ``we_in``, ``addr_in``, ``wd_in``,
+``rd_out``), no write mask; unused data bits are written 0. Their read data is defined only
+in the cycle after a read, so the wrapper holds the last read word. The macros' simulation
+models are the project's own (``common/tests/models/``), never in a synthesis file list.
+``DEPTH`` is a power of two of at least 2.

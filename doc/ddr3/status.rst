@@ -1,0 +1,138 @@
+Status, history and configuration
+=================================
+
+The W-stage units of the block and its configuration, each on a common piece
+(:doc:`../common/index`). They take the rules unit's E-stage outputs (``fault_o``,
+``viol_o``) and the decoded slots ``cmd_i`` of the same E cycle, and register them.
+
+Time
+----
+
+``time`` is the ``cmn_timebase`` count of DFI cycles (:doc:`../timebase`). An event's
+``time`` is the one of its E cycle, as in survey_probe; the command itself was on the DFI
+pins two cycles earlier (the T cycle). The first-violation record carries the **nCK time**
+``time * PHASES + slot`` (64 bits, wrapping), the DRAM clock of the violating slot counted in
+the E cycle's time base.
+
+Status (``ddr3_status``, on ``cmn_status_bank``)
+------------------------------------------------
+
+24 fault codes (``DF_*`` of ``ddr3_pkg``, table in :doc:`rules`), each with its enable
+``fault_en[code]``, a sticky bit (W1C), a 16-bit saturating counter, all counted per E
+cycle: several slots or ranks with the same code in one cycle count once.
+
+First-violation record, captured at the first E cycle with an enabled fault since reset or
+CLEAR, held until CLEAR:
+
+============ ================================================================================
+field        content
+============ ================================================================================
+code         fault code of ``viol_o`` (the cycle's first violation: lowest slot, then rank,
+             then code)
+rank, bank   rank and bank of the violating command (bank 0 for a rank-wide rule)
+cmd          decoded command (``dcmd_e``)
+slot         slot 0 to PHASES-1
+addr         row (ACT), column (RD/WR), opcode (MRS), else the address bits
+shortfall    required minus actual nCK; 0 for the bank-state and command rules
+time         nCK time ``time * PHASES + slot`` of the E cycle
+============ ================================================================================
+
+Outputs (all flops):
+
+* ``trig_o``: high in the cycle after every E cycle with an enabled fault, and in the cycle
+  after a SW_TRIGGER command's S1 cycle: a one-cycle pulse per such cycle (W stage, N+3 for a
+  command in DFI cycle N: within 3 DFI cycles). Back-to-back violating cycles give a high
+  level of that many cycles.
+* ``fault_o``: an enabled sticky bit is set.
+* interrupt cause FAULT: any enabled fault in the E cycle.
+
+History (``ddr3_hist``, on ``cmn_hist_ring``)
+---------------------------------------------
+
+One entry per E cycle in which any slot of ``cmd_i`` is valid (not NOP/DES with CKE
+unchanged); cycles of NOP/DES only are skipped, and the entry's time shows the gap.
+``HIST_DEPTH`` entries (a power of two, 2 to 4096).
+
+Entry layout, 32-bit words (``ENTRY_WORDS`` = 4 at PHASES 1, 8 at PHASES 2 and 4; words
+past the CKE word read 0):
+
+============ ===============================================================================
+word         content
+============ ===============================================================================
+0            ``time[31:0]`` of the entry's E cycle
+1            ``time[63:32]``
+2 + p        slot p's bus fields of ``ddr3_cmd_t``: [31] valid, [30:27] cmd,
+             [26:23] rank_mask, [22:21] rank, [20:18] bank, [17:2] addr, [1] ap, [0] bc4
+2 + PHASES   CKE word: ``cke`` of every rank in slot p at bits [4p+3:4p]
+============ ===============================================================================
+
+The entry is ``32 * (3 + PHASES)`` bits: at the defaults (PHASES 2, HIST_DEPTH 64) 160 x 64 =
+10,240 bits, on one ``fakeram7_64x256`` macro (PHASES 4: 224 bits, the same macro); 16
+entries at PHASES 1 (2,048 bits) stay in flops (table of ``cmn_hist_ram`` in
+:doc:`../common/index`).
+
+Trigger of the ring (its ``trig_i``): an E cycle with an enabled fault, the tapped
+``trig_i`` pin when ``trig_in_en`` is set (taken in the E cycle of its T cycle, like a
+command), or a SW_TRIGGER command (in its S1 cycle). ``freeze_count`` entries after the
+trigger cycle are written, then the ring is FROZEN (interrupt cause HIST_FROZEN). While
+RECORDING or POST a history read returns ``err`` (``RD_HIST_RUNNING``); in FROZEN a read of
+entry ``r >= valid`` returns ``err`` (``RD_HIST_RANGE``). REARM empties the ring and records
+again. Reset: RECORDING, empty.
+
+Configuration (``ddr3_cfg``, on ``cmn_cfg_shadow``)
+---------------------------------------------------
+
+``ddr3_cfg_t`` staged and active. Both reset to ``ddr3_cfg_default()`` (DDR3-1600K,
+every code enabled) with ``freeze_count = HIST_DEPTH / 2``. The rules use limits only as
+thresholds on elapsed-time counters, so a valid COMMIT lands in its command cycle
+(``land_en`` tied high): the state goes straight to LANDED, and the E cycle after the S1
+cycle of the COMMIT is the first checked under the new set. CANCEL therefore never finds a
+pending commit. A staged write is accepted whenever it does not share the cycle of a COMMIT
+(one request per cycle guarantees that).
+
+Validation of the staged copy, lowest failing code reported; a rejected COMMIT keeps the
+old active set:
+
+====== =================== =======================================================================
+code   reason              rule (a mode value outside the encodings of the DDR3 SDRAM standard,
+                           section "Mode Register MR0", "MR1", "MR2", is out of range)
+====== =================== =======================================================================
+1      FREEZE_ABOVE_DEPTH  ``freeze_count > HIST_DEPTH - 1`` (the trigger entry must stay)
+2      BL_MODE_BAD         ``bl_mode`` = 3 (MR0 BL reserved)
+3      CL_BAD              ``cl`` outside 5..16 (MR0 CAS latency)
+4      CWL_BAD             ``cwl`` outside 5..12 (MR2 CAS write latency)
+5      AL_BAD              ``al_mode`` = 3 (MR1 additive latency reserved)
+6      NWR_BAD             ``nwr`` not one of 5, 6, 7, 8, 10, 12, 14, 16 (MR0 write recovery)
+7+i    T_<LIMIT>_ZERO      limit i of the struct is zero, i = 0 ``t_rcd``, 1 ``t_rp``,
+                           2 ``t_ras``, 3 ``t_rc``, 4 ``t_rtp``, 5 ``t_wr``, 6 ``t_rrd``,
+                           7 ``t_faw``, 8 ``t_ccd``, 9 ``t_wtr``, 10 ``t_rfc``, 11 ``t_mrd``,
+                           12 ``t_mod``, 13 ``t_zqinit``, 14 ``t_zqoper``, 15 ``t_zqcs``,
+                           16 ``t_xp``, 17 ``t_xs``, 18 ``t_xsdll``, 19 ``t_cke``,
+                           20 ``t_ckesr``, 21 ``t_refi`` (codes 7 to 28)
+29     REFI_BELOW_RFC      ``t_refi <= t_rfc`` (no refresh could complete inside its interval)
+====== =================== =======================================================================
+
+Every limit field is 10 bits (``t_refi`` 16), so no limit can exceed its field; the
+rules' counters saturate above the largest limit.
+
+Top-level parameter checks
+--------------------------
+
+Elaboration stops with a message unless ``PHASES`` is 1, 2 or 4, ``RANKS`` 1 to 4, ``ROW_W``
+13 to 16, ``HIST_DEPTH`` a power of two from 2 to 4096 that ``cmn_hist_ram`` maps, and
+``slot_t`` has ``cke`` and ``cs_n`` of ``RANKS`` bits, ``address`` of ``ROW_W`` bits and
+``bank`` of 3 bits; ``slv_req_t`` / ``slv_rsp_t`` must have a 16-bit address, 32-bit data
+and a 4-bit id.
+
+Interrupt causes
+----------------
+
+====== ================ ====================================================================
+bit    cause            set in the cycle of
+====== ================ ====================================================================
+0      FAULT            an E cycle with an enabled fault
+1      HIST_FROZEN      the ring's entry into FROZEN
+2      COMMIT_LANDED    a landing
+3      COMMIT_REJECTED  a rejected COMMIT
+4      SLAVE_ERROR      a logged slave error
+====== ================ ====================================================================

@@ -92,7 +92,11 @@ module cmn_hist_ram #(
     end
 
     // The macro has no write mask: the bits above WIDTH are written 0.
-    assign macro_wdata = MacroWidth'(wdata_i);
+    if (WIDTH < MacroWidth) begin : gen_pad_wdata
+      assign macro_wdata = {{(MacroWidth - WIDTH) {1'b0}}, wdata_i};
+    end else begin : gen_full_wdata
+      assign macro_wdata = wdata_i;
+    end
 
     // Only the addressed bank is enabled.
     always_comb begin

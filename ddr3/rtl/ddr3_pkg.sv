@@ -29,13 +29,13 @@ package ddr3_pkg;
   // with other RANKS or ROW_W passes its own struct with the same field names.
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
-    logic [DT_RANKS-1:0] cke;
-    logic [DT_RANKS-1:0] cs_n;
-    logic                ras_n;
-    logic                cas_n;
-    logic                we_n;
+    logic [DT_RANKS-1:0]  cke;
+    logic [DT_RANKS-1:0]  cs_n;
+    logic                 ras_n;
+    logic                 cas_n;
+    logic                 we_n;
     logic [DT_BANK_W-1:0] bank;
-    logic [DT_ROW_W-1:0] address;
+    logic [DT_ROW_W-1:0]  address;
   } ddr3_slot_t;
 
   // ---------------------------------------------------------------------------------------------
@@ -61,14 +61,17 @@ package ddr3_pkg;
 
   // One decoded slot. rank_mask has a bit per selected rank (cs_n low); rank is the lowest.
   typedef struct packed {
-    logic                     valid;  // not NOP/DES with CKE unchanged
-    dcmd_e                    cmd;
-    logic [DT_MAX_RANKS-1:0]  rank_mask;
-    logic [DT_RANK_W-1:0]     rank;
-    logic [DT_BANK_W-1:0]     bank;
-    logic [DT_MAX_ROW_W-1:0]  addr;  // row (ACT), column (RD/WR), opcode (MRS)
-    logic                     ap;  // auto-precharge (RDA/WRA)
-    logic                     bc4;  // burst chop in effect for this RD/WR
+    logic                    valid;      // not NOP/DES with CKE unchanged
+    dcmd_e                   cmd;
+    logic [DT_MAX_RANKS-1:0] rank_mask;
+    logic [DT_RANK_W-1:0]    rank;
+    logic [DT_BANK_W-1:0]    bank;
+    logic [DT_MAX_ROW_W-1:0] addr;       // row (ACT), column (RD/WR), opcode (MRS)
+    logic                    ap;         // auto-precharge (RDA/WRA)
+    logic                    bc4;        // burst chop in effect for this RD/WR
+    logic [DT_MAX_RANKS-1:0] cke_prev;   // CKE per rank in the previous slot
+    logic [DT_MAX_RANKS-1:0] cke;        // CKE per rank in this slot
+    logic [DT_MAX_RANKS-1:0] self_ref;   // rank in self-refresh before this slot
   } ddr3_cmd_t;
 
   // ---------------------------------------------------------------------------------------------
@@ -101,13 +104,151 @@ package ddr3_pkg;
   localparam int unsigned DT_NUM_FAULTS = 24;
   localparam int unsigned DT_CODE_W = 5;
 
+  // Checks of the rules unit's per-bank and per-rank modules, in their local order.
+  localparam int unsigned DB_ACT_OPEN = 0;
+  localparam int unsigned DB_CMD_CLOSED = 1;
+  localparam int unsigned DB_TRP = 2;
+  localparam int unsigned DB_TRAS = 3;
+  localparam int unsigned DB_TRTP = 4;
+  localparam int unsigned DB_TWR = 5;
+  localparam int unsigned DT_BANK_CHECKS = 6;
+  localparam int unsigned DR_TRRD = 0;
+  localparam int unsigned DR_TFAW = 1;
+  localparam int unsigned DR_TCCD = 2;
+  localparam int unsigned DR_TWTR = 3;
+  localparam int unsigned DR_TRTW = 4;
+  localparam int unsigned DR_TRFC = 5;
+  localparam int unsigned DR_TMRD = 6;
+  localparam int unsigned DR_TMOD = 7;
+  localparam int unsigned DR_TZQ = 8;
+  localparam int unsigned DR_TXP = 9;
+  localparam int unsigned DR_TXS = 10;
+  localparam int unsigned DR_TCKE = 11;
+  localparam int unsigned DR_REFRESH_OWED = 12;
+  localparam int unsigned DT_RANK_CHECKS = 13;
+
   // Burst modes of MR0 BL.
   typedef enum logic [1:0] {
-    BLMODE_BL8 = 2'd0,
-    BLMODE_OTF = 2'd1,
-    BLMODE_BC4 = 2'd2,
+    BLMODE_BL8  = 2'd0,
+    BLMODE_OTF  = 2'd1,
+    BLMODE_BC4  = 2'd2,
     BLMODE_RSVD = 2'd3
   } bl_mode_e;
+
+  // ---------------------------------------------------------------------------------------------
+  // Tracked mode and the limits of one D cycle (output of the mode unit, D flops). Every limit is
+  // in nCK; a per-slot limit is the limit minus the slot number, floored at 0, so the E stage
+  // compares an elapsed-time counter with it directly.
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned DT_CNT_W = 12;  // per-bank and per-rank elapsed-time counters
+  localparam int unsigned DT_RCNT_W = 20;  // refresh gap counter (9 x tREFI)
+
+  typedef struct packed {
+    bl_mode_e   bl_mode;
+    logic [4:0] cl;
+    logic [4:0] cwl;
+    logic [4:0] al;
+    logic [4:0] nwr;
+  } ddr3_rank_mode_t;
+
+  // Limits that do not depend on the mode.
+  typedef struct packed {
+    logic [DT_CNT_W-1:0]  rp;
+    logic [DT_CNT_W-1:0]  ras;
+    logic [DT_CNT_W-1:0]  rc;
+    logic [DT_CNT_W-1:0]  rrd;
+    logic [DT_CNT_W-1:0]  faw;
+    logic [DT_CNT_W-1:0]  ccd;
+    logic [DT_CNT_W-1:0]  rfc;
+    logic [DT_CNT_W-1:0]  mrd;
+    logic [DT_CNT_W-1:0]  mod;
+    logic [DT_CNT_W-1:0]  zqinit;
+    logic [DT_CNT_W-1:0]  zqoper;
+    logic [DT_CNT_W-1:0]  zqcs;
+    logic [DT_CNT_W-1:0]  xp;
+    logic [DT_CNT_W-1:0]  xs;
+    logic [DT_CNT_W-1:0]  xsdll;
+    logic [DT_CNT_W-1:0]  cke;
+    logic [DT_CNT_W-1:0]  ckesr;
+    logic [DT_RCNT_W-1:0] refi9;   // 9 x tREFI + 1: the first overdue distance
+  } ddr3_lim_t;
+
+  // Limits that follow the tracked mode of a rank; index 0 BL8, 1 BC4 where there are two.
+  typedef struct packed {
+    logic [DT_CNT_W-1:0]      rcd;  // tRCD - AL
+    logic [DT_CNT_W-1:0]      rtp;  // AL + max(tRTP, 4)
+    logic [1:0][DT_CNT_W-1:0] wr;   // WL + BL/2 + tWR
+    logic [1:0][DT_CNT_W-1:0] wtr;  // WL + BL/2 + tWTR
+    logic [1:0][DT_CNT_W-1:0] rtw;  // RL + BL/2 + 2 - WL
+    logic [DT_CNT_W-1:0]      rda;  // AL + max(tRTP, 4) + tRP
+    logic [1:0][DT_CNT_W-1:0] wra;  // WL + BL/2 + nWR + tRP
+  } ddr3_rank_lim_t;
+
+  // What each rank executes in each slot, decoded in D from the slot's command and CKE: a bus
+  // command executes on a selected rank with CKE high in the previous slot and, except for the
+  // REF that enters self-refresh, in this one.
+  typedef logic [DT_MAX_RANKS-1:0][DT_MAX_PHASES-1:0] ddr3_rank_slots_t;
+  typedef struct packed {
+    ddr3_rank_slots_t act;
+    ddr3_rank_slots_t rd;
+    ddr3_rank_slots_t wr;
+    ddr3_rank_slots_t pre_one;
+    ddr3_rank_slots_t pre_all;
+    ddr3_rank_slots_t ref_stay;  // REF with CKE staying high
+    ddr3_rank_slots_t sre;
+    ddr3_rank_slots_t mrs;
+    ddr3_rank_slots_t zqcl;
+    ddr3_rank_slots_t zqcs;
+    ddr3_rank_slots_t refc;  // REF, SRE, MRS, ZQCL or ZQCS: needs every bank idle
+    ddr3_rank_slots_t bus;  // any executed bus command
+    ddr3_rank_slots_t pde;
+    ddr3_rank_slots_t cke_fall;
+    ddr3_rank_slots_t cke_rise;
+    ddr3_rank_slots_t srx;
+    ddr3_rank_slots_t self_ref;
+    ddr3_rank_slots_t cke_low;
+    ddr3_rank_slots_t reserved;
+    logic [DT_MAX_PHASES-1:0] ap;
+    logic [DT_MAX_PHASES-1:0] bc4;
+    logic [DT_MAX_PHASES-1:0][DT_BANKS-1:0] bank_hit;  // one-hot bank address
+    // [slot][earlier]: an earlier slot of the cycle addresses the same bank.
+    logic [DT_MAX_PHASES-1:0][DT_MAX_PHASES-1:0] same_bank;
+    logic [DT_MAX_RANKS-1:0] self_ref_end;  // in self-refresh after the last slot
+  } ddr3_exec_t;
+
+  typedef struct packed {
+    logic                                                 dram_rst;   // dfi_reset_n low
+    ddr3_exec_t                                           exec;
+    logic [DT_NUM_FAULTS-1:0]                             fault_en;
+    ddr3_rank_mode_t [DT_MAX_RANKS-1:0]                   rank_mode;
+    ddr3_lim_t [DT_MAX_PHASES-1:0]                        lim;
+    ddr3_rank_lim_t [DT_MAX_PHASES-1:0][DT_MAX_RANKS-1:0] rank_lim;
+  } ddr3_mode_t;
+
+  // Per-slot values of one limit: entry s is the limit minus s, floored at 0.
+  typedef logic [DT_MAX_PHASES-1:0][DT_CNT_W-1:0] ddr3_lims_t;
+
+  // One minimum-distance check of slot `slot`. The latest earlier event is in slot q < slot of
+  // the same cycle when event_slots has one there (the distance slot - q is below the limit
+  // exactly when the limit minus that distance is above 0), else counter + slot nCK back
+  // (below the limit when the counter is below the limit minus slot). The compare has only
+  // flops as operands; the events select its result afterwards. The difference is the
+  // shortfall. Returns {violated, shortfall}.
+  function automatic logic [DT_CNT_W:0] ddr3_dist_check(
+      logic [DT_MAX_PHASES-1:0] event_slots, int unsigned slot, logic [DT_CNT_W-1:0] counter,
+      ddr3_lims_t lims);
+    logic                violated;
+    logic [DT_CNT_W-1:0] shortfall;
+    violated  = counter < lims[slot];
+    shortfall = lims[slot] - counter;
+    for (int unsigned earlier = 0; earlier < slot; earlier++) begin
+      if (event_slots[earlier]) begin
+        violated  = (lims[slot-earlier] != '0);
+        shortfall = lims[slot-earlier];
+      end
+    end
+    return {violated, shortfall};
+  endfunction
 
   // ---------------------------------------------------------------------------------------------
   // The configuration struct: every limit in nCK, the mode values used until the first MRS to
@@ -115,14 +256,14 @@ package ddr3_pkg;
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
     logic [DT_NUM_FAULTS-1:0] fault_en;
-    logic                     trig_in_en;  // trig_i freezes the history
+    logic                     trig_in_en;    // trig_i freezes the history
     logic [15:0]              freeze_count;  // history entries kept after the trigger
     // Mode values before the first MRS to MR0, MR1, MR2.
     bl_mode_e                 bl_mode;
     logic [4:0]               cl;
     logic [4:0]               cwl;
-    logic [1:0]               al_mode;  // MR1 AL: 0 disabled, 1 CL-1, 2 CL-2
-    logic [4:0]               nwr;  // MR0 write recovery for auto-precharge, nCK
+    logic [1:0]               al_mode;       // MR1 AL: 0 disabled, 1 CL-1, 2 CL-2
+    logic [4:0]               nwr;           // MR0 write recovery for auto-precharge, nCK
     // Limits.
     logic [DT_LIM_W-1:0]      t_rcd;
     logic [DT_LIM_W-1:0]      t_rp;

@@ -122,8 +122,9 @@ receiver):
 port             dir  type                           meaning
 ================ ==== ============================== ========================================
 ``cmd_i``        in   ddr3_cmd_t [PHASES-1:0]        decoded slots (D flops)
-``mode_i``       in   the mode struct of decode       tracked mode per rank (D flops)
-``cfg_i``        in   ddr3_cfg_t                     active configuration
+``mode_i``       in   ddr3_mode_t                    tracked mode per rank, the limits and
+                                                     enables of the cycle (D flops, from the
+                                                     active configuration of the D cycle)
 ``fault_o``      out  logic [DT_NUM_FAULTS-1:0]      E enabled faults of this cycle (any slot,
                                                      any rank)
 ``viol_o``       out  ddr3_viol_t                    E first enabled violation of the cycle
@@ -134,5 +135,5 @@ The history takes ``cmd_i`` of the same E cycle (aligned with ``fault_o``); a cy
 slots are all NOP/DES with CKE unchanged writes no entry.
 
 A COMMIT lands at once: the elapsed-time counters do not depend on the limits, so every
-check of a cycle uses one set (the active copy of that cycle), and the next cycle uses the
-new one.
+check of a cycle uses one set (the copy active in the D cycle of its commands, registered
+with the limits), and the next cycle uses the new one.

@@ -1,0 +1,461 @@
+// ddr3_rank_state: per-rank state of stage E: elapsed-time counters since the last four ACTs, RD,
+// WR, REF, MRS, ZQ, CKE change and the refresh gap, and the per-rank timing checks of every slot
+// (tRRD, tFAW, tCCD, tWTR, read-to-write, tRFC, tMRD, tMOD, ZQ, tXP, tXS, tCKE, refresh owed).
+
+module ddr3_rank_state
+  import ddr3_pkg::*;
+#(
+    parameter int unsigned PHASES = DT_PHASES
+) (
+    input  logic                                                          clk_i,
+    input  logic                                                          rst_ni,
+    input  logic                                                          dram_rst_i,
+    // Executed commands and CKE events of each slot on this rank.
+    input  logic           [PHASES-1:0]                                   act_i,
+    input  logic           [PHASES-1:0]                                   rd_i,
+    input  logic           [PHASES-1:0]                                   wr_i,
+    input  logic           [PHASES-1:0]                                   bc4_i,
+    input  logic           [PHASES-1:0]                                   ref_i,
+    input  logic           [PHASES-1:0]                                   mrs_i,
+    input  logic           [PHASES-1:0]                                   zqcl_i,
+    input  logic           [PHASES-1:0]                                   zqcs_i,
+    input  logic           [PHASES-1:0]                                   bus_i,
+    input  logic           [PHASES-1:0]                                   pde_i,
+    input  logic           [PHASES-1:0]                                   cke_fall_i,
+    input  logic           [PHASES-1:0]                                   cke_rise_i,
+    input  logic           [PHASES-1:0]                                   srx_i,
+    input  logic           [PHASES-1:0]                                   self_ref_i,
+    input  logic                                                          self_ref_end_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // A rank reads only the per-rank limits of the cycle.
+    input  ddr3_lim_t      [PHASES-1:0]                                   lim_i,
+    input  ddr3_rank_lim_t [PHASES-1:0]                                   rlim_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic           [PHASES-1:0][DT_RANK_CHECKS-1:0]               viol_o,
+    output logic           [PHASES-1:0][DT_RANK_CHECKS-1:0][DT_CNT_W-1:0] short_o
+);
+
+  localparam int unsigned FawDepth = 4;
+  localparam logic [DT_CNT_W-1:0] CountMax = '1;
+  localparam logic [DT_CNT_W-1:0] CountStep = DT_CNT_W'(PHASES);
+  localparam logic [DT_RCNT_W-1:0] GapMax = '1;
+  localparam logic [DT_RCNT_W-1:0] GapStep = DT_RCNT_W'(PHASES);
+
+  // Kind of the latest ZQ command, which selects its limit.
+  typedef enum logic [1:0] {
+    ZQ_INIT  = 2'd0,
+    ZQ_OPER  = 2'd1,
+    ZQ_SHORT = 2'd2
+  } zq_kind_e;
+
+  // Kind of the latest CKE change.
+  typedef enum logic [1:0] {
+    CKE_FELL = 2'd0,
+    CKE_PDX  = 2'd1,
+    CKE_SRX  = 2'd2
+  } cke_kind_e;
+
+  function automatic logic [DT_CNT_W-1:0] next_count(logic [DT_CNT_W-1:0] count,
+                                                     logic [PHASES-1:0] event_slots);
+    logic [DT_CNT_W-1:0] next;
+    next = (count > CountMax - CountStep) ? CountMax : count + CountStep;
+    for (int slot = 0; slot < PHASES; slot++) begin
+      if (event_slots[slot]) begin
+        next = DT_CNT_W'(PHASES - slot);
+      end
+    end
+    return next;
+  endfunction
+
+  logic      [ FawDepth-1:0][DT_CNT_W-1:0] act_cnt_q;
+  logic      [ FawDepth-1:0][DT_CNT_W-1:0] act_cnt_d;
+  logic      [ DT_CNT_W-1:0]               rd_cnt_q;
+  logic      [ DT_CNT_W-1:0]               rd_cnt_d;
+  logic                                    rd_bc4_q;
+  logic                                    rd_bc4_d;
+  logic      [ DT_CNT_W-1:0]               wr_cnt_q;
+  logic      [ DT_CNT_W-1:0]               wr_cnt_d;
+  logic                                    wr_bc4_q;
+  logic                                    wr_bc4_d;
+  logic      [ DT_CNT_W-1:0]               ref_cnt_q;
+  logic      [ DT_CNT_W-1:0]               ref_cnt_d;
+  logic      [ DT_CNT_W-1:0]               mrs_cnt_q;
+  logic      [ DT_CNT_W-1:0]               mrs_cnt_d;
+  logic      [ DT_CNT_W-1:0]               zq_cnt_q;
+  logic      [ DT_CNT_W-1:0]               zq_cnt_d;
+  zq_kind_e                                zq_kind_q;
+  zq_kind_e                                zq_kind_d;
+  logic                                    zq_pending_q;  // ZQ initialisation still to come
+  logic                                    zq_pending_d;
+  logic      [ DT_CNT_W-1:0]               cke_cnt_q;
+  logic      [ DT_CNT_W-1:0]               cke_cnt_d;
+  cke_kind_e                               cke_kind_q;
+  cke_kind_e                               cke_kind_d;
+  logic      [DT_RCNT_W-1:0]               gap_cnt_q;
+  logic      [DT_RCNT_W-1:0]               gap_cnt_d;
+  logic                                    armed_q;
+  logic                                    armed_d;
+
+  // ---------------------------------------------------------------------------------------------
+  // Per-slot view of the latest events' attributes
+  // ---------------------------------------------------------------------------------------------
+  logic      [     PHASES:0]               rd_bc4_at;
+  logic      [     PHASES:0]               wr_bc4_at;
+  zq_kind_e  [     PHASES:0]               zq_kind_at;
+  logic      [     PHASES:0]               zq_pending_at;
+  cke_kind_e [     PHASES:0]               cke_kind_at;
+  logic      [   PHASES-1:0]               zq_event;
+  logic      [   PHASES-1:0]               cke_event;
+  logic      [   PHASES-1:0]               gap_event;
+
+  always_comb begin
+    logic      rd_bc4;
+    logic      wr_bc4;
+    zq_kind_e  zq_kind;
+    logic      zq_pending;
+    cke_kind_e cke_kind;
+    rd_bc4     = rd_bc4_q;
+    wr_bc4     = wr_bc4_q;
+    zq_kind    = zq_kind_q;
+    zq_pending = zq_pending_q;
+    cke_kind   = cke_kind_q;
+    for (int slot = 0; slot < PHASES; slot++) begin
+      rd_bc4_at[slot]     = rd_bc4;
+      wr_bc4_at[slot]     = wr_bc4;
+      zq_kind_at[slot]    = zq_kind;
+      zq_pending_at[slot] = zq_pending;
+      cke_kind_at[slot]   = cke_kind;
+      if (rd_i[slot]) begin
+        rd_bc4 = bc4_i[slot];
+      end
+      if (wr_i[slot]) begin
+        wr_bc4 = bc4_i[slot];
+      end
+      if (zqcl_i[slot]) begin
+        zq_kind    = zq_pending ? ZQ_INIT : ZQ_OPER;
+        zq_pending = 1'b0;
+      end else if (zqcs_i[slot]) begin
+        zq_kind = ZQ_SHORT;
+      end
+      if (cke_fall_i[slot]) begin
+        cke_kind = CKE_FELL;
+      end else if (cke_rise_i[slot]) begin
+        cke_kind = srx_i[slot] ? CKE_SRX : CKE_PDX;
+      end
+      zq_event[slot]  = zqcl_i[slot] || zqcs_i[slot];
+      cke_event[slot] = cke_fall_i[slot] || cke_rise_i[slot];
+      gap_event[slot] = ref_i[slot] || srx_i[slot];
+    end
+    rd_bc4_at[PHASES]     = rd_bc4;
+    wr_bc4_at[PHASES]     = wr_bc4;
+    zq_kind_at[PHASES]    = zq_kind;
+    zq_pending_at[PHASES] = zq_pending;
+    cke_kind_at[PHASES]   = cke_kind;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // State update
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    logic        [DT_CNT_W-1:0] fresh     [FawDepth];
+    int unsigned                fresh_num;
+    fresh_num = 0;
+    for (int idx = 0; idx < FawDepth; idx++) begin
+      fresh[idx] = '0;
+    end
+    // This cycle's ACTs, newest first, then the older ones one cycle older.
+    for (int slot = PHASES - 1; slot >= 0; slot--) begin
+      if (act_i[slot] && (fresh_num < FawDepth)) begin
+        fresh[fresh_num] = DT_CNT_W'(PHASES - slot);
+        fresh_num        = fresh_num + 1;
+      end
+    end
+    for (int idx = 0; idx < FawDepth; idx++) begin
+      if (idx < fresh_num) begin
+        act_cnt_d[idx] = fresh[idx];
+      end else begin
+        act_cnt_d[idx] = next_count(act_cnt_q[idx-fresh_num], '0);
+      end
+    end
+
+    rd_cnt_d     = next_count(rd_cnt_q, rd_i);
+    rd_bc4_d     = rd_bc4_at[PHASES];
+    wr_cnt_d     = next_count(wr_cnt_q, wr_i);
+    wr_bc4_d     = wr_bc4_at[PHASES];
+    ref_cnt_d    = next_count(ref_cnt_q, ref_i);
+    mrs_cnt_d    = next_count(mrs_cnt_q, mrs_i);
+    zq_cnt_d     = next_count(zq_cnt_q, zq_event);
+    zq_kind_d    = zq_kind_at[PHASES];
+    zq_pending_d = zq_pending_at[PHASES];
+    cke_cnt_d    = next_count(cke_cnt_q, cke_event);
+    cke_kind_d   = cke_kind_at[PHASES];
+
+    // The refresh gap runs from the latest REF or SRX and stands still in self-refresh, where
+    // the DRAM refreshes itself.
+    gap_cnt_d    = (gap_cnt_q > GapMax - GapStep) ? GapMax : gap_cnt_q + GapStep;
+    if (self_ref_end_i) begin
+      gap_cnt_d = '0;
+    end
+    for (int slot = 0; slot < PHASES; slot++) begin
+      if (gap_event[slot]) begin
+        gap_cnt_d = DT_RCNT_W'(PHASES - slot);
+      end
+    end
+    armed_d = armed_q || (gap_event != '0);
+
+    if (dram_rst_i) begin
+      act_cnt_d    = {FawDepth{CountMax}};
+      rd_cnt_d     = CountMax;
+      rd_bc4_d     = 1'b0;
+      wr_cnt_d     = CountMax;
+      wr_bc4_d     = 1'b0;
+      ref_cnt_d    = CountMax;
+      mrs_cnt_d    = CountMax;
+      zq_cnt_d     = CountMax;
+      zq_kind_d    = ZQ_OPER;
+      zq_pending_d = 1'b1;
+      cke_cnt_d    = CountMax;
+      cke_kind_d   = CKE_FELL;
+      gap_cnt_d    = '0;
+      armed_d      = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      act_cnt_q    <= {FawDepth{CountMax}};
+      rd_cnt_q     <= CountMax;
+      rd_bc4_q     <= 1'b0;
+      wr_cnt_q     <= CountMax;
+      wr_bc4_q     <= 1'b0;
+      ref_cnt_q    <= CountMax;
+      mrs_cnt_q    <= CountMax;
+      zq_cnt_q     <= CountMax;
+      zq_kind_q    <= ZQ_OPER;
+      zq_pending_q <= 1'b0;
+      cke_cnt_q    <= CountMax;
+      cke_kind_q   <= CKE_FELL;
+      gap_cnt_q    <= '0;
+      armed_q      <= 1'b0;
+    end else begin
+      act_cnt_q    <= act_cnt_d;
+      rd_cnt_q     <= rd_cnt_d;
+      rd_bc4_q     <= rd_bc4_d;
+      wr_cnt_q     <= wr_cnt_d;
+      wr_bc4_q     <= wr_bc4_d;
+      ref_cnt_q    <= ref_cnt_d;
+      mrs_cnt_q    <= mrs_cnt_d;
+      zq_cnt_q     <= zq_cnt_d;
+      zq_kind_q    <= zq_kind_d;
+      zq_pending_q <= zq_pending_d;
+      cke_cnt_q    <= cke_cnt_d;
+      cke_kind_q   <= cke_kind_d;
+      gap_cnt_q    <= gap_cnt_d;
+      armed_q      <= armed_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Checks of every slot
+  // ---------------------------------------------------------------------------------------------
+  ddr3_lims_t                     rrd_lims;
+  ddr3_lims_t                     faw_lims;
+  ddr3_lims_t                     ccd_lims;
+  ddr3_lims_t [              1:0] wtr_lims;
+  ddr3_lims_t [              1:0] rtw_lims;
+  ddr3_lims_t                     rfc_lims;
+  ddr3_lims_t                     mrd_lims;
+  ddr3_lims_t                     mod_lims;
+  ddr3_lims_t                     zqinit_lims;
+  ddr3_lims_t                     zqoper_lims;
+  ddr3_lims_t                     zqcs_lims;
+  ddr3_lims_t                     xp_lims;
+  ddr3_lims_t                     xs_lims;
+  ddr3_lims_t                     xsdll_lims;
+  ddr3_lims_t                     cke_lims;
+  ddr3_lims_t                     ckesr_lims;
+  logic       [DT_MAX_PHASES-1:0] act_ev;
+  logic       [DT_MAX_PHASES-1:0] rd_ev;
+  logic       [DT_MAX_PHASES-1:0] wr_ev;
+  logic       [DT_MAX_PHASES-1:0] ref_ev;
+  logic       [DT_MAX_PHASES-1:0] mrs_ev;
+  logic       [DT_MAX_PHASES-1:0] zq_ev;
+  logic       [DT_MAX_PHASES-1:0] cke_ev;
+
+  always_comb begin
+    rrd_lims    = '0;
+    faw_lims    = '0;
+    ccd_lims    = '0;
+    wtr_lims    = '0;
+    rtw_lims    = '0;
+    rfc_lims    = '0;
+    mrd_lims    = '0;
+    mod_lims    = '0;
+    zqinit_lims = '0;
+    zqoper_lims = '0;
+    zqcs_lims   = '0;
+    xp_lims     = '0;
+    xs_lims     = '0;
+    xsdll_lims  = '0;
+    cke_lims    = '0;
+    ckesr_lims  = '0;
+    for (int slot = 0; slot < PHASES; slot++) begin
+      rrd_lims[slot]    = lim_i[slot].rrd;
+      faw_lims[slot]    = lim_i[slot].faw;
+      ccd_lims[slot]    = lim_i[slot].ccd;
+      rfc_lims[slot]    = lim_i[slot].rfc;
+      mrd_lims[slot]    = lim_i[slot].mrd;
+      mod_lims[slot]    = lim_i[slot].mod;
+      zqinit_lims[slot] = lim_i[slot].zqinit;
+      zqoper_lims[slot] = lim_i[slot].zqoper;
+      zqcs_lims[slot]   = lim_i[slot].zqcs;
+      xp_lims[slot]     = lim_i[slot].xp;
+      xs_lims[slot]     = lim_i[slot].xs;
+      xsdll_lims[slot]  = lim_i[slot].xsdll;
+      cke_lims[slot]    = lim_i[slot].cke;
+      ckesr_lims[slot]  = lim_i[slot].ckesr;
+      for (int chop = 0; chop < 2; chop++) begin
+        wtr_lims[chop][slot] = rlim_i[slot].wtr[chop];
+        rtw_lims[chop][slot] = rlim_i[slot].rtw[chop];
+      end
+    end
+    act_ev = DT_MAX_PHASES'(act_i);
+    rd_ev  = DT_MAX_PHASES'(rd_i);
+    wr_ev  = DT_MAX_PHASES'(wr_i);
+    ref_ev = DT_MAX_PHASES'(ref_i);
+    mrs_ev = DT_MAX_PHASES'(mrs_i);
+    zq_ev  = DT_MAX_PHASES'(zq_event);
+    cke_ev = DT_MAX_PHASES'(cke_event);
+  end
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < PHASES; slot++) begin
+      logic        [  DT_CNT_W:0] chk;
+      logic        [DT_CNT_W-1:0] faw_cnt;
+      ddr3_lims_t                 sel_lims;
+      int unsigned                act_before;
+      logic                       gap_same;
+
+      viol_o[slot] = '0;
+      short_o[slot] = '0;
+
+      chk = ddr3_dist_check(act_ev, slot, act_cnt_q[0], rrd_lims);
+      viol_o[slot][DR_TRRD] = act_i[slot] && chk[DT_CNT_W];
+      short_o[slot][DR_TRRD] = chk[DT_CNT_W-1:0];
+
+      // The fourth ACT before this one: ACTs earlier in this cycle push it into the counters
+      // (at most three of them, so it is never in this cycle).
+      act_before = 0;
+      for (int unsigned earlier = 0; earlier < slot; earlier++) begin
+        if (act_i[earlier]) begin
+          act_before = act_before + 1;
+        end
+      end
+      faw_cnt = act_cnt_q[FawDepth-1];
+      for (int unsigned idx = 0; idx < FawDepth; idx++) begin
+        if (act_before == FawDepth - 1 - idx) begin
+          faw_cnt = act_cnt_q[idx];
+        end
+      end
+      chk = ddr3_dist_check('0, slot, faw_cnt, faw_lims);
+      viol_o[slot][DR_TFAW] = act_i[slot] && chk[DT_CNT_W];
+      short_o[slot][DR_TFAW] = chk[DT_CNT_W-1:0];
+
+      if (rd_i[slot]) begin
+        chk = ddr3_dist_check(rd_ev, slot, rd_cnt_q, ccd_lims);
+      end else begin
+        chk = ddr3_dist_check(wr_ev, slot, wr_cnt_q, ccd_lims);
+      end
+      viol_o[slot][DR_TCCD] = (rd_i[slot] || wr_i[slot]) && chk[DT_CNT_W];
+      short_o[slot][DR_TCCD] = chk[DT_CNT_W-1:0];
+
+      chk = ddr3_dist_check(wr_ev, slot, wr_cnt_q, wtr_lims[wr_bc4_at[slot]]);
+      viol_o[slot][DR_TWTR] = rd_i[slot] && chk[DT_CNT_W];
+      short_o[slot][DR_TWTR] = chk[DT_CNT_W-1:0];
+
+      chk = ddr3_dist_check(rd_ev, slot, rd_cnt_q, rtw_lims[rd_bc4_at[slot]]);
+      viol_o[slot][DR_TRTW] = wr_i[slot] && chk[DT_CNT_W];
+      short_o[slot][DR_TRTW] = chk[DT_CNT_W-1:0];
+
+      chk = ddr3_dist_check(ref_ev, slot, ref_cnt_q, rfc_lims);
+      viol_o[slot][DR_TRFC] = bus_i[slot] && chk[DT_CNT_W];
+      short_o[slot][DR_TRFC] = chk[DT_CNT_W-1:0];
+
+      // tMRD for the next MRS, tMOD for every other command: one compare.
+      chk = ddr3_dist_check(mrs_ev, slot, mrs_cnt_q, mrs_i[slot] ? mrd_lims : mod_lims);
+      viol_o[slot][DR_TMRD] = mrs_i[slot] && chk[DT_CNT_W];
+      short_o[slot][DR_TMRD] = chk[DT_CNT_W-1:0];
+      viol_o[slot][DR_TMOD] = ((bus_i[slot] && !mrs_i[slot]) || pde_i[slot]) && chk[DT_CNT_W];
+      short_o[slot][DR_TMOD] = chk[DT_CNT_W-1:0];
+
+      case (zq_kind_at[slot])
+        ZQ_INIT:  sel_lims = zqinit_lims;
+        ZQ_SHORT: sel_lims = zqcs_lims;
+        default:  sel_lims = zqoper_lims;
+      endcase
+      chk = ddr3_dist_check(zq_ev, slot, zq_cnt_q, sel_lims);
+      viol_o[slot][DR_TZQ] = (bus_i[slot] || pde_i[slot]) && chk[DT_CNT_W];
+      short_o[slot][DR_TZQ] = chk[DT_CNT_W-1:0];
+
+      // Exit to the next command: tXP after a power-down exit; after a self-refresh exit tXSDLL
+      // for reads, which need the DLL locked again, and tXS for every other command.
+      if (cke_kind_at[slot] == CKE_PDX) begin
+        sel_lims = xp_lims;
+      end else if (rd_i[slot]) begin
+        sel_lims = xsdll_lims;
+      end else begin
+        sel_lims = xs_lims;
+      end
+      chk = ddr3_dist_check(cke_ev, slot, cke_cnt_q, sel_lims);
+      viol_o[slot][DR_TXP] = bus_i[slot] && (cke_kind_at[slot] == CKE_PDX) && chk[DT_CNT_W];
+      short_o[slot][DR_TXP] = chk[DT_CNT_W-1:0];
+      viol_o[slot][DR_TXS] = bus_i[slot] && (cke_kind_at[slot] == CKE_SRX) && chk[DT_CNT_W];
+      short_o[slot][DR_TXS] = chk[DT_CNT_W-1:0];
+
+      // Minimum CKE pulse: tCKESR low in self-refresh, tCKE otherwise.
+      chk = ddr3_dist_check(cke_ev, slot, cke_cnt_q,
+                            (cke_rise_i[slot] && srx_i[slot]) ? ckesr_lims : cke_lims);
+      viol_o[slot][DR_TCKE] = (cke_fall_i[slot] || cke_rise_i[slot]) && chk[DT_CNT_W];
+      short_o[slot][DR_TCKE] = chk[DT_CNT_W-1:0];
+
+      // Refresh owed: the slot where the gap since the last REF or SRX first exceeds 9 x tREFI.
+      gap_same = 1'b0;
+      for (int unsigned earlier = 0; earlier < slot; earlier++) begin
+        gap_same = gap_same || gap_event[earlier];
+      end
+      viol_o[slot][DR_REFRESH_OWED] = armed_q && !gap_same && !self_ref_i[slot] &&
+          (gap_cnt_q == lim_i[slot].refi9);
+    end
+  end
+
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET
+  // Assertions sample rst_ni at the clock for disable iff; that is no synchronous reset logic.
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // The ACT history is ordered newest first.
+  for (genvar idx = 1; idx < FawDepth; idx++) begin : gen_faw_order
+    a_faw_ordered :
+    assert property (act_cnt_q[idx-1] <= act_cnt_q[idx]);
+  end
+  for (genvar slot = 0; slot < PHASES; slot++) begin : gen_slot_asserts
+    // A CKE edge is a fall or a rise, and a self-refresh exit is a rise.
+    a_cke_one_edge :
+    assert property (!(cke_fall_i[slot] && cke_rise_i[slot]));
+    a_srx_is_rise :
+    assert property (srx_i[slot] |-> cke_rise_i[slot]);
+    // Timing faults of column commands need the column command.
+    a_twtr_needs_rd :
+    assert property (viol_o[slot][DR_TWTR] |-> rd_i[slot]);
+    a_trtw_needs_wr :
+    assert property (viol_o[slot][DR_TRTW] |-> wr_i[slot]);
+  end
+  // A DRAM reset disarms the refresh gap and leaves the ZQ initialisation pending.
+  a_reset_disarms :
+  assert property (dram_rst_i |=> !armed_q && zq_pending_q);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

@@ -21,6 +21,7 @@ include mk/formal.mk
 include mk/mutants.mk
 include mk/pnr.mk
 include mk/ddr3.mk
+include mk/axi4.mk
 
 .PHONY: all lint test elab coverage formal mutants pnr clean
 

@@ -29,7 +29,7 @@ field        content
 ============ ================================================================================
 code         fault code of ``viol_o`` (the cycle's first violation: lowest slot, then rank,
              then code)
-rank, bank   rank and bank of the violating command (bank 0 for a rank-wide rule)
+rank, bank   rank and bank of the violating slot's command (also for a rank-wide rule)
 cmd          decoded command (``dcmd_e``)
 slot         slot 0 to PHASES-1
 addr         row (ACT), column (RD/WR), opcode (MRS), else the address bits
@@ -85,8 +85,9 @@ Configuration (``ddr3_cfg``, on ``cmn_cfg_shadow``)
 ``ddr3_cfg_t`` staged and active. Both reset to ``ddr3_cfg_default()`` (DDR3-1600K,
 every code enabled) with ``freeze_count = HIST_DEPTH / 2``. The rules use limits only as
 thresholds on elapsed-time counters, so a valid COMMIT lands in its command cycle
-(``land_en`` tied high): the state goes straight to LANDED, and the E cycle after the S1
-cycle of the COMMIT is the first checked under the new set. CANCEL therefore never finds a
+(``land_en`` tied high): the state goes straight to LANDED at the end of the COMMIT's S1
+cycle. The limits are taken into D flops (:doc:`decode`), so the commands that were on the
+DFI pins in that S1 cycle are the first ones checked under the new set. CANCEL therefore never finds a
 pending commit. A staged write is accepted whenever it does not share the cycle of a COMMIT
 (one request per cycle guarantees that).
 

@@ -1,0 +1,603 @@
+"""Directed command schedules: every rule at its limit and one nCK short, in every slot pair.
+
+A schedule lists commands at nCK times after a DRAM reset; build() turns it into DFI cycles
+(slots, dfi_reset_n, configuration). The expected outcome of a case comes from the model; the
+case also states its intent (the rule it violates, or none), which the model must agree with.
+"""
+
+from dataclasses import dataclass, field
+
+from .decode import Slot, encode
+from .defs import (ACT, BL_BC4, BL_OTF, F, MRS, PRE, PREA, RD, REF, SRE, WR, ZQCL, ZQCS,
+                   Config, default_config, mr0_opcode, mr2_opcode)
+
+RESET_CYCLES = 1  # DRAM reset cycles at the start of a schedule
+CKE_ON = 8  # nCK after the DRAM reset at which CKE rises (a power-down exit for the checker)
+START = 40  # nCK after the DRAM reset at which the commands of a case may start
+
+
+@dataclass
+class Schedule:
+    phases: int
+    ranks: int
+    cfg: Config
+    commands: dict = field(default_factory=dict)  # nCK -> (cmd, mask, bank, addr, ap, a12)
+    cke: dict = field(default_factory=dict)  # rank -> list of (nCK, level)
+    cfg_changes: list = field(default_factory=list)  # (nCK of first checked cycle, Config)
+    end: int = 0
+
+    def at(self, time: int, cmd: int, rank: int = 0, bank: int = 0, addr: int = 0, ap: int = 0,
+           a12: int = 1, mask: int | None = None):
+        assert time not in self.commands, f"two commands at nCK {time}"
+        self.commands[time] = (cmd, (1 << rank) if mask is None else mask, bank, addr, ap, a12)
+        self.end = max(self.end, time + 1)
+
+    def set_cke(self, time: int, rank: int, level: int):
+        self.cke.setdefault(rank, []).append((time, level))
+        self.end = max(self.end, time + 1)
+
+    def offset(self) -> int:
+        """nCK of schedule time 0: the slot after the DRAM reset cycles."""
+        return RESET_CYCLES * self.phases
+
+    def build(self, tail: int = 8) -> list:
+        """DFI cycles [(slots, reset_n, cfg)] from the DRAM reset to `tail` nCK after the end."""
+        total = self.offset() + self.end + tail
+        cycles = (total + self.phases - 1) // self.phases
+        out = []
+        cfg = self.cfg
+        changes = sorted(self.cfg_changes, key=lambda c: c[0])
+        all_ranks = (1 << self.ranks) - 1
+        for cycle in range(cycles):
+            slots = []
+            for slot in range(self.phases):
+                nck = cycle * self.phases + slot - self.offset()
+                cke = 0
+                for rank in range(self.ranks):
+                    level = 1 if nck >= CKE_ON else 0
+                    for when, value in sorted(self.cke.get(rank, [])):
+                        if nck >= when:
+                            level = value
+                    cke |= level << rank
+                entry = self.commands.get(nck)
+                if entry is None or nck < 0:
+                    slots.append(Slot(cke=cke, cs_n=all_ranks))
+                else:
+                    cmd, mask, bank, addr, ap, a12 = entry
+                    if cmd == SRE:
+                        cke &= ~mask
+                    slots.append(encode(cmd, mask, cke, self.ranks, bank=bank, addr=addr, ap=ap,
+                                        bc4_a12=a12))
+            first = cycle * self.phases - self.offset()
+            for when, new_cfg in changes:
+                if first >= when:
+                    cfg = new_cfg
+            out.append((slots, 0 if cycle < RESET_CYCLES else 1, cfg))
+        return out
+
+
+@dataclass
+class Case:
+    name: str
+    schedule: Schedule
+    code: int | None  # the rule the case violates, None for a legal case
+    shortfall: int = 0
+    slot_q: int | None = None  # slot of the earlier event of a rule case
+    family: str = ""  # the rule maker of a rule case
+
+
+def _sched(phases, ranks, cfg):
+    return Schedule(phases, ranks, cfg)
+
+
+def _place(phases: int, slot_q: int, earliest: int) -> int:
+    """The first nCK >= earliest in slot slot_q of its cycle."""
+    offset = RESET_CYCLES * phases
+    time = earliest
+    while (time + offset) % phases != slot_q:
+        time += 1
+    return time
+
+
+def _shifted(cfg: Config, shift: int) -> Config:
+    """Every limit `shift` nCK longer, so that a case's two commands move to other slots."""
+    if shift == 0:
+        return cfg
+    return cfg.copy(**{name: getattr(cfg, name) + shift for name in cfg.limit_names()
+                       if name != "t_refi"}, t_refi=cfg.t_refi + shift,
+                    cl=min(cfg.cl + shift, 16))
+
+
+def rule_variants(phases: int, hist_depth: int = 64) -> list:
+    """(name, configuration) of the directed rule cases: the default limits and small ones
+    (pairs in one DFI cycle), each lengthened by 0 to PHASES - 1 nCK so that every slot pair
+    occurs, and the mode variants AL = CL - 1, AL = CL - 2 with BC4 fixed, BC4 by A12."""
+    base = default_config(hist_depth)
+    small = base.copy(t_rcd=2, t_rp=2, t_ras=3, t_rc=3, t_rtp=1, t_rrd=2, t_faw=6, t_ccd=2,
+                      t_rfc=2, t_mrd=2, t_mod=3, t_zqinit=3, t_zqoper=2, t_zqcs=2, t_xp=2,
+                      t_xs=2, t_xsdll=3, t_cke=2, t_ckesr=3, t_refi=20, cl=5, cwl=8)
+    out = []
+    for shift in range(phases):
+        out.append((f"dflt{shift}", _shifted(base, shift)))
+        out.append((f"small{shift}", _shifted(small, shift)))
+    out.append(("al1", base.copy(al_mode=1)))
+    out.append(("al2bc4", base.copy(al_mode=2, bl_mode=BL_BC4)))
+    out.append(("otf", base.copy(bl_mode=BL_OTF)))
+    return out
+
+
+def rule_cases(phases: int, ranks: int = 1, hist_depth: int = 64) -> list:
+    """Every timing rule at L and L - 1 nCK, the earlier event in every slot q, under every
+    variant of rule_variants()."""
+    cases = []
+    for variant, cfg in rule_variants(phases, hist_depth):
+        for maker in RULE_MAKERS:
+            for slot_q in range(phases):
+                for short in (1, 0):
+                    case = maker(phases, ranks, cfg, slot_q, short)
+                    if case is None:
+                        continue
+                    case.name = f"{case.name}_{variant}_q{slot_q}_{'short' if short else 'at'}"
+                    case.slot_q = slot_q
+                    case.family = maker.__name__.replace("make_", "")
+                    cases.append(case)
+    return cases
+
+
+# ---------------------------------------------------------------------------------------------
+# One maker per rule: (phases, ranks, cfg, slot of the earlier event, 1 if one nCK short).
+# ---------------------------------------------------------------------------------------------
+def _al(cfg):
+    return {1: cfg.cl - 1, 2: cfg.cl - 2}.get(cfg.al_mode, 0)
+
+
+def _a12(cfg) -> int:
+    """A12 of the bursts of a case: low (BC4) in on-the-fly mode, so those cases chop."""
+    return 0 if cfg.bl_mode == BL_OTF else 1
+
+
+def _half(cfg) -> int:
+    """BL/2 of the bursts of a case."""
+    return 2 if cfg.bl_mode in (BL_BC4, BL_OTF) else 4
+
+
+def make_trcd(phases, ranks, cfg, q, short):
+    limit = max(cfg.t_rcd - _al(cfg), 0)
+    if limit - short < 1:
+        return None
+    s = _sched(phases, ranks, cfg)
+    t0 = _place(phases, q, START)
+    s.at(t0, ACT, bank=1, addr=0x123)
+    s.at(t0 + limit - short, RD, bank=1, addr=0x40)
+    return Case("trcd", s, F["TRCD"] if short else None, short)
+
+
+def make_trp(phases, ranks, cfg, q, short):
+    s = _sched(phases, ranks, cfg)
+    t_act = START
+    t0 = _place(phases, q, t_act + max(cfg.t_ras, cfg.t_rc))
+    s.at(t_act, ACT, bank=2)
+    s.at(t0, PRE, bank=2)
+    tc = t0 + cfg.t_rp - short
+    if tc - t_act < cfg.t_rc:
+        return None
+    s.at(tc, ACT, bank=2)
+    return Case("trp", s, F["TRP"] if short else None, short)
+
+
+def make_trp_prea_ref(phases, ranks, cfg, q, short):
+    s = _sched(phases, ranks, cfg)
+    t_act = START
+    t0 = _place(phases, q, t_act + cfg.t_ras)
+    s.at(t_act, ACT, bank=5)
+    s.at(t0, PREA, bank=0)
+    if cfg.t_rp - short < 1:
+        return None
+    s.at(t0 + cfg.t_rp - short, REF)
+    return Case("trp_prea_ref", s, F["TRP"] if short else None, short)
+
+
+def make_trp_rda(phases, ranks, cfg, q, short):
+    s = _sched(phases, ranks, cfg.copy(t_rc=1))
+    cfg = s.cfg
+    t_act = START
+    t0 = _place(phases, q, t_act + max(cfg.t_rcd, 1))
+    s.at(t_act, ACT, bank=3)
+    s.at(t0, RD, bank=3, ap=1, a12=_a12(cfg))
+    limit = _al(cfg) + max(cfg.t_rtp, 4) + cfg.t_rp
+    s.at(t0 + limit - short, ACT, bank=3)
+    return Case("trp_rda", s, F["TRP"] if short else None, short)
+
+
+def make_trp_wra(phases, ranks, cfg, q, short):
+    s = _sched(phases, ranks, cfg.copy(t_rc=1))
+    cfg = s.cfg
+    t_act = START
+    t0 = _place(phases, q, t_act + max(cfg.t_rcd, 1))
+    s.at(t_act, ACT, bank=4)
+    s.at(t0, WR, bank=4, ap=1, a12=_a12(cfg))
+    limit = _al(cfg) + cfg.cwl + _half(cfg) + cfg.nwr + cfg.t_rp
+    s.at(t0 + limit - short, ACT, bank=4)
+    return Case("trp_wra", s, F["TRP"] if short else None, short)
+
+
+def make_tras(phases, ranks, cfg, q, short):
+    s = _sched(phases, ranks, cfg)
+    t0 = _place(phases, q, START)
+    s.at(t0, ACT, bank=0)
+    s.at(t0 + cfg.t_ras - short, PRE, bank=0)
+    return Case("tras", s, F["TRAS"] if short else None, short)
+
+
+def make_trc(phases, ranks, cfg, q, short):
+    s = _sched(phases, ranks, cfg.copy(t_rp=1, t_ras=1))
+    cfg = s.cfg
+    t0 = _place(phases, q, START)
+    if cfg.t_rc - short < 3:
+        return None
+    s.at(t0, ACT, bank=6)
+    s.at(t0 + 1, PRE, bank=6)
+    s.at(t0 + cfg.t_rc - short, ACT, bank=6)
+    return Case("trc", s, F["TRC"] if short else None, short)
+
+
+def make_trtp(phases, ranks, cfg, q, short):
+    s = _sched(phases, ranks, cfg)
+    t0 = _place(phases, q, START + 60)
+    s.at(START, ACT, bank=1)
+    s.at(t0, RD, bank=1, a12=_a12(cfg))
+    s.at(t0 + _al(cfg) + max(cfg.t_rtp, 4) - short, PRE, bank=1)
+    return Case("trtp", s, F["TRTP"] if short else None, short)
+
+
+def make_twr(phases, ranks, cfg, q, short):
+    s = _sched(phases, ranks, cfg)
+    t0 = _place(phases, q, START + 60)
+    s.at(START, ACT, bank=1)
+    s.at(t0, WR, bank=1, a12=_a12(cfg))
+    s.at(t0 + _al(cfg) + cfg.cwl + _half(cfg) + cfg.t_wr - short, PRE, bank=1)
+    return Case("twr", s, F["TWR"] if short else None, short)
+
+
+def make_trrd(phases, ranks, cfg, q, short):
+    s = _sched(phases, ranks, cfg)
+    t0 = _place(phases, q, START)
+    s.at(t0, ACT, bank=0)
+    s.at(t0 + cfg.t_rrd - short, ACT, bank=1)
+    return Case("trrd", s, F["TRRD"] if short else None, short)
+
+
+def make_tfaw(phases, ranks, cfg, q, short):
+    gap = min(cfg.t_rrd, (cfg.t_faw - short) // 4)
+    if gap < 1:
+        return None
+    s = _sched(phases, ranks, cfg.copy(t_rrd=gap))
+    t0 = _place(phases, q, START)
+    for index in range(4):
+        s.at(t0 + index * gap, ACT, bank=index)
+    s.at(t0 + cfg.t_faw - short, ACT, bank=4)
+    return Case("tfaw", s, F["TFAW"] if short else None, short)
+
+
+def make_tccd_rd(phases, ranks, cfg, q, short):
+    s = _sched(phases, ranks, cfg)
+    t0 = _place(phases, q, START + 30)
+    s.at(START, ACT, bank=0)
+    s.at(START + cfg.t_rrd, ACT, bank=1)
+    s.at(t0, RD, bank=0)
+    s.at(t0 + cfg.t_ccd - short, RD, bank=1)
+    return Case("tccd_rd", s, F["TCCD"] if short else None, short)
+
+
+def make_tccd_wr(phases, ranks, cfg, q, short):
+    s = _sched(phases, ranks, cfg)
+    t0 = _place(phases, q, START + 30)
+    s.at(START, ACT, bank=0)
+    s.at(t0, WR, bank=0)
+    s.at(t0 + cfg.t_ccd - short, WR, bank=0)
+    return Case("tccd_wr", s, F["TCCD"] if short else None, short)
+
+
+def make_twtr(phases, ranks, cfg, q, short):
+    s = _sched(phases, ranks, cfg)
+    t0 = _place(phases, q, START + 30)
+    s.at(START, ACT, bank=0)
+    s.at(t0, WR, bank=0, a12=_a12(cfg))
+    s.at(t0 + _al(cfg) + cfg.cwl + _half(cfg) + cfg.t_wtr - short, RD, bank=0)
+    return Case("twtr", s, F["TWTR"] if short else None, short)
+
+
+def make_trtw(phases, ranks, cfg, q, short):
+    s = _sched(phases, ranks, cfg)
+    t0 = _place(phases, q, START + 30)
+    limit = cfg.cl + _half(cfg) + 2 - cfg.cwl
+    if limit - short < 1:
+        return None
+    s.at(START, ACT, bank=0)
+    s.at(t0, RD, bank=0, a12=_a12(cfg))
+    s.at(t0 + limit - short, WR, bank=0)
+    return Case("trtw", s, F["TRTW"] if short else None, short)
+
+
+def make_trfc(phases, ranks, cfg, q, short):
+    s = _sched(phases, ranks, cfg)
+    t0 = _place(phases, q, START)
+    s.at(t0, REF)
+    s.at(t0 + cfg.t_rfc - short, ACT, bank=0)
+    return Case("trfc", s, F["TRFC"] if short else None, short)
+
+
+def make_tmrd(phases, ranks, cfg, q, short):
+    s = _sched(phases, ranks, cfg)
+    t0 = _place(phases, q, START)
+    s.at(t0, MRS, bank=2, addr=mr2_opcode(cfg.cwl))
+    s.at(t0 + cfg.t_mrd - short, MRS, bank=3, addr=0)
+    return Case("tmrd", s, F["TMRD"] if short else None, short)
+
+
+def make_tmod(phases, ranks, cfg, q, short):
+    s = _sched(phases, ranks, cfg)
+    t0 = _place(phases, q, START)
+    s.at(t0, MRS, bank=3, addr=0)
+    s.at(t0 + cfg.t_mod - short, ACT, bank=0)
+    return Case("tmod", s, F["TMOD"] if short else None, short)
+
+
+def make_tmod_pde(phases, ranks, cfg, q, short):
+    s = _sched(phases, ranks, cfg)
+    t0 = _place(phases, q, START)
+    s.at(t0, MRS, bank=3, addr=0)
+    s.set_cke(t0 + cfg.t_mod - short, 0, 0)
+    s.set_cke(t0 + cfg.t_mod - short + cfg.t_cke + 2, 0, 1)
+    return Case("tmod_pde", s, F["TMOD"] if short else None, short)
+
+
+def make_tzqinit(phases, ranks, cfg, q, short):
+    s = _sched(phases, ranks, cfg)
+    t0 = _place(phases, q, START)
+    s.at(t0, ZQCL)
+    s.at(t0 + cfg.t_zqinit - short, ACT, bank=0)
+    return Case("tzqinit", s, F["TZQ"] if short else None, short)
+
+
+def make_tzqoper(phases, ranks, cfg, q, short):
+    s = _sched(phases, ranks, cfg)
+    t0 = _place(phases, q, START + cfg.t_zqinit + 10)
+    s.at(START, ZQCL)
+    s.at(t0, ZQCL)
+    s.at(t0 + cfg.t_zqoper - short, REF)
+    return Case("tzqoper", s, F["TZQ"] if short else None, short)
+
+
+def make_tzqcs(phases, ranks, cfg, q, short):
+    s = _sched(phases, ranks, cfg)
+    t0 = _place(phases, q, START)
+    s.at(t0, ZQCS)
+    s.at(t0 + cfg.t_zqcs - short, MRS, bank=3, addr=0)
+    return Case("tzqcs", s, F["TZQ"] if short else None, short)
+
+
+def make_txp(phases, ranks, cfg, q, short):
+    s = _sched(phases, ranks, cfg)
+    t0 = _place(phases, q, START + cfg.t_cke + 2)
+    s.set_cke(START, 0, 0)
+    s.set_cke(t0, 0, 1)
+    s.at(t0 + cfg.t_xp - short, ACT, bank=0)
+    return Case("txp", s, F["TXP"] if short else None, short)
+
+
+def make_txs(phases, ranks, cfg, q, short):
+    s = _sched(phases, ranks, cfg)
+    t0 = _place(phases, q, START + cfg.t_ckesr + 2)
+    s.at(START, SRE)
+    s.set_cke(START, 0, 0)
+    s.set_cke(t0, 0, 1)
+    s.at(t0 + cfg.t_xs - short, ACT, bank=0)
+    return Case("txs", s, F["TXS"] if short else None, short)
+
+
+def make_txsdll(phases, ranks, cfg, q, short):
+    s = _sched(phases, ranks, cfg)
+    if cfg.t_xsdll - short <= cfg.t_xs + cfg.t_rcd:
+        return None
+    t0 = _place(phases, q, START + cfg.t_ckesr + 2)
+    s.at(START, SRE)
+    s.set_cke(START, 0, 0)
+    s.set_cke(t0, 0, 1)
+    s.at(t0 + cfg.t_xs, ACT, bank=0)
+    s.at(t0 + cfg.t_xsdll - short, RD, bank=0)
+    return Case("txsdll", s, F["TXS"] if short else None, short)
+
+
+def make_tcke_pd(phases, ranks, cfg, q, short):
+    s = _sched(phases, ranks, cfg)
+    t0 = _place(phases, q, START)
+    s.set_cke(t0, 0, 0)
+    s.set_cke(t0 + cfg.t_cke - short, 0, 1)
+    return Case("tcke_pd", s, F["TCKE"] if short else None, short)
+
+
+def make_tcke_high(phases, ranks, cfg, q, short):
+    s = _sched(phases, ranks, cfg)
+    t0 = _place(phases, q, START + cfg.t_cke + 2)
+    s.set_cke(START, 0, 0)
+    s.set_cke(t0, 0, 1)
+    s.set_cke(t0 + cfg.t_cke - short, 0, 0)
+    s.set_cke(t0 + cfg.t_cke - short + cfg.t_cke + 1, 0, 1)
+    return Case("tcke_high", s, F["TCKE"] if short else None, short)
+
+
+def make_tckesr(phases, ranks, cfg, q, short):
+    s = _sched(phases, ranks, cfg)
+    t0 = _place(phases, q, START)
+    s.at(t0, SRE)
+    s.set_cke(t0, 0, 0)
+    s.set_cke(t0 + cfg.t_ckesr - short, 0, 1)
+    return Case("tckesr", s, F["TCKE"] if short else None, short)
+
+
+def make_refresh(phases, ranks, cfg, q, short):
+    """REF, then the next REF after eight postponed (9 x tREFI: legal) or one nCK later."""
+    if cfg.t_refi > 100:
+        cfg = cfg.copy(t_refi=40 + cfg.t_refi % 8, t_rfc=20)
+    s = _sched(phases, ranks, cfg)
+    t0 = _place(phases, q, START)
+    s.at(t0, REF)
+    s.at(t0 + 9 * cfg.t_refi + short, REF)
+    return Case("refresh", s, F["REFRESH_OWED"] if short else None, 0)
+
+
+RULE_MAKERS = [make_trcd, make_trp, make_trp_prea_ref, make_trp_rda, make_trp_wra, make_tras,
+               make_trc, make_trtp, make_twr, make_trrd, make_tfaw, make_tccd_rd, make_tccd_wr,
+               make_twtr, make_trtw, make_trfc, make_tmrd, make_tmod, make_tmod_pde,
+               make_tzqinit, make_tzqoper, make_tzqcs, make_txp, make_txs, make_txsdll,
+               make_tcke_pd, make_tcke_high, make_tckesr, make_refresh]
+
+
+# ---------------------------------------------------------------------------------------------
+# Bank-state, command and mode cases
+# ---------------------------------------------------------------------------------------------
+def state_cases(phases: int, ranks: int = 1, hist_depth: int = 64) -> list:
+    cfg = default_config(hist_depth)
+    cases = []
+
+    s = _sched(phases, ranks, cfg)
+    s.at(START, ACT, bank=1)
+    s.at(START + 60, ACT, bank=1)
+    cases.append(Case("act_open", s, F["ACT_OPEN"]))
+
+    s = _sched(phases, ranks, cfg)
+    s.at(START, RD, bank=2)
+    cases.append(Case("rd_closed", s, F["CMD_CLOSED"]))
+
+    s = _sched(phases, ranks, cfg)
+    s.at(START, ACT, bank=2)
+    s.at(START + 20, WR, bank=2, ap=1)
+    s.at(START + 60, WR, bank=2)
+    cases.append(Case("wr_after_wra", s, F["CMD_CLOSED"]))
+
+    s = _sched(phases, ranks, cfg)
+    s.at(START, ACT, bank=7)
+    s.at(START + 60, REF)
+    cases.append(Case("ref_open", s, F["NOT_IDLE"]))
+
+    s = _sched(phases, ranks, cfg)
+    s.at(START, ACT, bank=7)
+    s.at(START + 60, MRS, bank=3)
+    cases.append(Case("mrs_open", s, F["NOT_IDLE"]))
+
+    s = _sched(phases, ranks, cfg)
+    s.at(START, ACT, bank=7)
+    s.at(START + 60, ZQCS)
+    cases.append(Case("zqcs_open", s, F["NOT_IDLE"]))
+
+    for name, bank, opcode in (("ba2", 4, 0), ("mr0_bl", 0, mr0_opcode(0, 11, 12) | 3),
+                               ("mr0_cl0", 0, 0), ("mr0_cl17", 0, (1 << 2) | (5 << 4)),
+                               ("mr1_al", 1, 3 << 3), ("mr3_mpr", 3, 1)):
+        for slot in range(phases):
+            s = _sched(phases, ranks, cfg)
+            s.at(_place(phases, slot, START), MRS, bank=bank, addr=opcode)
+            cases.append(Case(f"rsvd_{name}_p{slot}", s, F["RESERVED"]))
+    for name, bank, opcode in (("mr0_cl16", 0, (1 << 2) | (4 << 4)), ("mr0_cl5", 0, 1 << 4),
+                               ("mr1_al2", 1, 2 << 3), ("mr3_zero", 3, 0)):
+        s = _sched(phases, ranks, cfg)
+        s.at(START, MRS, bank=bank, addr=opcode)
+        cases.append(Case(f"mrs_legal_{name}", s, None))
+
+    s = _sched(phases, ranks, cfg)
+    s.set_cke(START, 0, 0)
+    s.at(START + 2, ACT, bank=0)
+    s.set_cke(START + 10, 0, 1)
+    cases.append(Case("cke_low_act", s, F["CKE_LOW"]))
+
+    s = _sched(phases, ranks, cfg)
+    s.at(START, ACT, bank=0)
+    s.set_cke(START, 0, 0)
+    s.set_cke(START + 10, 0, 1)
+    cases.append(Case("cke_fall_act", s, F["CKE_LOW"]))
+
+    # Power-down and self-refresh entry and exit, legal.
+    s = _sched(phases, ranks, cfg)
+    s.at(START, ACT, bank=0)
+    s.set_cke(START + 20, 0, 0)
+    s.set_cke(START + 20 + cfg.t_cke, 0, 1)
+    s.at(START + 20 + cfg.t_cke + cfg.t_xp, RD, bank=0)
+    cases.append(Case("active_pd_legal", s, None))
+
+    s = _sched(phases, ranks, cfg)
+    s.at(START, SRE)
+    s.set_cke(START, 0, 0)
+    s.set_cke(START + 100, 0, 1)
+    s.at(START + 100 + cfg.t_xs, ACT, bank=0)
+    s.at(START + 100 + cfg.t_xsdll, RD, bank=0)
+    cases.append(Case("self_refresh_legal", s, None))
+
+    if ranks > 1:
+        cases += multi_rank_cases(phases, ranks, cfg)
+
+    # Mode changes by MRS: CL and CWL change the read-to-write limit; BC4 by A12.
+    for new_cl, new_cwl in ((5, 8), (14, 5)):
+        s = _sched(phases, ranks, cfg)
+        s.at(START, MRS, bank=0, addr=mr0_opcode(BL_OTF, new_cl, 12))
+        s.at(START + cfg.t_mrd, MRS, bank=2, addr=mr2_opcode(new_cwl))
+        t_act = START + cfg.t_mrd + cfg.t_mod
+        s.at(t_act, ACT, bank=0)
+        t_rd = t_act + cfg.t_rcd
+        s.at(t_rd, RD, bank=0, a12=0)
+        limit = max(new_cl + 2 + 2 - new_cwl, 0)
+        if limit >= 2:
+            s.at(t_rd + limit - 1, WR, bank=0)
+            cases.append(Case(f"mode_cl{new_cl}_cwl{new_cwl}_short", s, F["TRTW"], 1))
+        s = _sched(phases, ranks, cfg)
+        s.at(START, MRS, bank=0, addr=mr0_opcode(BL_OTF, new_cl, 12))
+        s.at(START + cfg.t_mrd, MRS, bank=2, addr=mr2_opcode(new_cwl))
+        s.at(t_act, ACT, bank=0)
+        s.at(t_rd, RD, bank=0, a12=0)
+        s.at(t_rd + max(limit, 1), WR, bank=0)
+        cases.append(Case(f"mode_cl{new_cl}_cwl{new_cwl}_at", s, None))
+    return cases
+
+
+def multi_rank_cases(phases: int, ranks: int, cfg: Config) -> list:
+    """Rank 1 busy while rank 0 enters and leaves power-down or self-refresh in the same
+    slots; per-rank limits across ranks; a REF to both ranks with a bank of rank 1 open."""
+    cases = []
+    s = _sched(phases, ranks, cfg)
+    s.set_cke(START, 0, 0)
+    s.at(START, ACT, rank=1, bank=3)
+    s.set_cke(START + cfg.t_rcd, 0, 1)
+    s.at(START + cfg.t_rcd, RD, rank=1, bank=3)
+    s.at(START + cfg.t_rcd + cfg.t_xp, ACT, rank=0, bank=3)
+    cases.append(Case("rank1_busy_rank0_pd", s, None))
+
+    s = _sched(phases, ranks, cfg)
+    s.at(START, SRE, rank=0)
+    s.set_cke(START, 0, 0)
+    s.at(START + 1, ACT, rank=1, bank=0)
+    s.at(START + 1 + cfg.t_rrd, ACT, rank=1, bank=1)
+    s.set_cke(START + 100, 0, 1)
+    s.at(START + 100, PRE, rank=1, bank=0)
+    s.at(START + 100 + cfg.t_xs, ACT, rank=0, bank=0)
+    cases.append(Case("rank1_busy_rank0_sr", s, None))
+
+    s = _sched(phases, ranks, cfg)
+    s.at(START, ACT, rank=0, bank=0)
+    s.at(START + 1, ACT, rank=1, bank=0)
+    cases.append(Case("act_two_ranks_1nck", s, None))
+
+    s = _sched(phases, ranks, cfg)
+    s.at(START, ACT, rank=0, bank=0)
+    s.at(START + cfg.t_rrd - 1, ACT, rank=0, bank=1)
+    s.at(START + cfg.t_rrd, ACT, rank=1, bank=1)
+    cases.append(Case("trrd_rank0_only", s, F["TRRD"], 1))
+
+    s = _sched(phases, ranks, cfg)
+    s.at(START, ACT, rank=1, bank=6)
+    s.at(START + 60, REF, mask=0b11)
+    cases.append(Case("ref_both_rank1_open", s, F["NOT_IDLE"]))
+
+    s = _sched(phases, ranks, cfg)
+    s.at(START, REF, mask=0b11)
+    s.at(START + cfg.t_rfc - 1, ACT, rank=1, bank=0)
+    cases.append(Case("trfc_rank1", s, F["TRFC"], 1))
+    return cases

@@ -1,0 +1,279 @@
+"""Plain pytest of the reference model against cases worked by hand from the DDR3 standard
+(JEDEC DDR3 SDRAM Standard, JESD79-3) at DDR3-1600K (11-11-11), and of the legal controller."""
+
+import pytest
+
+from ddr3_model.decode import Slot, decode_slot, encode, mrs_reserved
+from ddr3_model.defs import (ACT, BL_BC4, BL_BL8, BL_OTF, CMD_NAMES, F, MRS, PDE, PDX,
+                             PRE, PREA, RD, REF, SRE, SRX, WR, ZQCL, ZQCS,
+                             default_config, mr0_cl, mr0_nwr, mr0_opcode, mr2_cwl)
+from ddr3_model.legal_ctrl import LegalController
+from ddr3_model.rules import RulesModel, first_violation
+from ddr3_model.scenarios import rule_cases, state_cases
+from ddr3_model.top import Access, CheckerModel, validate
+
+
+def run_times(phases, commands, cfg=None, ranks=1, tail=4):
+    """Commands {nCK: (cmd, kwargs)} after a DRAM reset cycle and CKE high from nCK 0; returns
+    the violations as (nCK, code, shortfall)."""
+    cfg = cfg or default_config()
+    model = RulesModel(phases, ranks)
+    all_ranks = (1 << ranks) - 1
+    idle = [Slot(cke=0, cs_n=all_ranks)] * phases
+    model.step(idle, 0, cfg)
+    # CKE rises at nCK -8 relative to the commands (a power-down exit, tXP long past).
+    model.step([Slot(cke=all_ranks, cs_n=all_ranks)] * phases, 1, cfg)
+    for _ in range(8):
+        model.step([Slot(cke=all_ranks, cs_n=all_ranks)] * phases, 1, cfg)
+    end = max(commands) + tail
+    out = []
+    for cycle in range((end + phases - 1) // phases + 1):
+        slots = []
+        for slot in range(phases):
+            entry = commands.get(cycle * phases + slot)
+            if entry is None:
+                slots.append(Slot(cke=all_ranks, cs_n=all_ranks))
+            else:
+                cmd, kwargs = entry[0], dict(entry[1])
+                cke = kwargs.pop("cke", all_ranks)
+                slots.append(encode(cmd, kwargs.pop("mask", 1), cke, ranks, **kwargs))
+        _, _, viols = model.step(slots, 1, cfg)
+        for viol in viols:
+            out.append((cycle * phases + viol.slot, viol.code, viol.shortfall))
+    return out
+
+
+def codes(result):
+    return sorted({code for _, code, _ in result})
+
+
+# ---------------------------------------------------------------------------------------------
+# Decode (JESD79-3 section 4.1 command truth table; section 3.4 mode registers)
+# ---------------------------------------------------------------------------------------------
+@pytest.mark.parametrize("cmd,kwargs,want", [
+    (ACT, {}, ACT), (RD, {}, RD), (WR, {}, WR), (PRE, {}, PRE), (PREA, {}, PREA),
+    (REF, {}, REF), (MRS, {"bank": 1}, MRS), (ZQCL, {}, ZQCL), (ZQCS, {}, ZQCS),
+    (RD, {"ap": 1}, RD), (WR, {"ap": 1}, WR)])
+def test_truth_table(cmd, kwargs, want):
+    slot = encode(cmd, 1, 1, 1, **kwargs)
+    dec = decode_slot(slot, 1, 1, 0, lambda r: BL_BL8)
+    assert dec.cmd == want, CMD_NAMES[dec.cmd]
+    assert dec.ap == kwargs.get("ap", 0)
+
+
+def test_burst_chop_by_mode():
+    rd_a12_low = encode(RD, 1, 1, 1, bc4_a12=0)
+    rd_a12_high = encode(RD, 1, 1, 1, bc4_a12=1)
+    assert decode_slot(rd_a12_low, 1, 1, 0, lambda r: BL_OTF).bc4 == 1
+    assert decode_slot(rd_a12_high, 1, 1, 0, lambda r: BL_OTF).bc4 == 0
+    assert decode_slot(rd_a12_high, 1, 1, 0, lambda r: BL_BC4).bc4 == 1
+    assert decode_slot(rd_a12_low, 1, 1, 0, lambda r: BL_BL8).bc4 == 0
+
+
+def test_cke_events():
+    des = Slot(cke=0, cs_n=1)
+    assert decode_slot(des, 1, 1, 0, lambda r: 0).cmd == PDE
+    assert decode_slot(Slot(cke=1, cs_n=1), 1, 0, 0, lambda r: 0).cmd == PDX
+    assert decode_slot(Slot(cke=1, cs_n=1), 1, 0, 1, lambda r: 0).cmd == SRX
+    sre = encode(REF, 1, 0, 1)
+    assert decode_slot(sre, 1, 1, 0, lambda r: 0).cmd == SRE
+    # A command to rank 0 and a CKE fall of rank 1 in one slot: the command is decoded.
+    two = encode(ACT, 1, 0b01, 2)
+    dec = decode_slot(two, 2, 0b11, 0, lambda r: 0)
+    assert dec.cmd == ACT and dec.cke == 0b01 and dec.cke_prev == 0b11
+
+
+def test_mode_register_fields():
+    # MR0 CAS latency: A2 = 0 gives 4 + A6:A4, A2 = 1 gives 12 + A6:A4.
+    assert mr0_cl(0b001 << 4) == 5 and mr0_cl(0b111 << 4) == 11
+    assert mr0_cl((0b000 << 4) | 4) == 12 and mr0_cl((0b100 << 4) | 4) == 16
+    assert [mr0_nwr(code << 9) for code in range(8)] == [16, 5, 6, 7, 8, 10, 12, 14]
+    assert mr2_cwl(0b011 << 3) == 8
+    for cl in range(5, 17):
+        assert mr0_cl(mr0_opcode(BL_BL8, cl, 12)) == cl
+
+
+@pytest.mark.parametrize("bank,opcode,reserved", [
+    (4, 0, True), (0, 0b11, True), (0, 0, True), (0, (1 << 2) | (5 << 4), True),
+    (1, 3 << 3, True), (3, 1, True), (0, (1 << 2) | (4 << 4), False), (0, 1 << 4, False),
+    (1, 2 << 3, False), (3, 0, False), (2, 7 << 3, False)])
+def test_reserved_mrs(bank, opcode, reserved):
+    assert mrs_reserved(bank, opcode) == reserved
+
+
+# ---------------------------------------------------------------------------------------------
+# Timing rules worked by hand at DDR3-1600K: tRCD 11, tRP 11, tRAS 28, tRC 39, tRTP 6, tWR 12,
+# tRRD 5, tFAW 24, tCCD 4, tWTR 6, CL 11, CWL 8, AL 0, nWR 12
+# ---------------------------------------------------------------------------------------------
+@pytest.mark.parametrize("phases", [1, 2, 4])
+def test_trcd_hand(phases):
+    # ACT to RD: tRCD = 11 nCK; RD at 10 is one short.
+    assert codes(run_times(phases, {0: (ACT, {}), 11: (RD, {})})) == []
+    result = run_times(phases, {0: (ACT, {}), 10: (RD, {})})
+    assert [(code, short) for _, code, short in result] == [(F["TRCD"], 1)]
+    # Posted CAS, AL = CL - 1 = 10: RD may follow ACT by tRCD - AL = 1 nCK.
+    cfg = default_config().copy(al_mode=1)
+    assert codes(run_times(phases, {0: (ACT, {}), 1: (RD, {})}, cfg)) == []
+
+
+def test_auto_precharge_hand():
+    # RDA at 11: internal precharge at AL + max(tRTP, 4) = 6, ACT after tRP 11: 11 + 17 = 28.
+    cfg = default_config().copy(t_rc=1)
+    ok = run_times(2, {0: (ACT, {}), 11: (RD, {"ap": 1}), 28: (ACT, {})}, cfg)
+    assert codes(ok) == []
+    short = run_times(2, {0: (ACT, {}), 11: (RD, {"ap": 1}), 27: (ACT, {})}, cfg)
+    assert [(c, s) for _, c, s in short] == [(F["TRP"], 1)]
+    # WRA at 11: WL + BL/2 + nWR + tRP = 8 + 4 + 12 + 11 = 35 (tDAL = nWR + tRP).
+    ok = run_times(2, {0: (ACT, {}), 11: (WR, {"ap": 1}), 46: (ACT, {})}, cfg)
+    assert codes(ok) == []
+    short = run_times(2, {0: (ACT, {}), 11: (WR, {"ap": 1}), 45: (ACT, {})}, cfg)
+    assert [(c, s) for _, c, s in short] == [(F["TRP"], 1)]
+    # With tRC 39 the RDA case also needs ACT to ACT 39 nCK apart.
+    both = run_times(2, {0: (ACT, {}), 11: (RD, {"ap": 1}), 28: (ACT, {})})
+    assert codes(both) == [F["TRC"]]
+
+
+def test_write_read_turnarounds_hand():
+    # WR to RD: WL + BL/2 + tWTR = 8 + 4 + 6 = 18 nCK; BC4 fixed: 8 + 2 + 6 = 16.
+    base = {0: (ACT, {}), 20: (WR, {})}
+    assert codes(run_times(2, {**base, 38: (RD, {})})) == []
+    assert codes(run_times(2, {**base, 37: (RD, {})})) == [F["TWTR"]]
+    bc4 = default_config().copy(bl_mode=BL_BC4)
+    assert codes(run_times(2, {**base, 36: (RD, {})}, bc4)) == []
+    assert codes(run_times(2, {**base, 35: (RD, {})}, bc4)) == [F["TWTR"]]
+    # RD to WR: RL + BL/2 + 2 - WL = 11 + 4 + 2 - 8 = 9 nCK.
+    base = {0: (ACT, {}), 20: (RD, {})}
+    assert codes(run_times(2, {**base, 29: (WR, {})})) == []
+    assert codes(run_times(2, {**base, 28: (WR, {})})) == [F["TRTW"]]
+    # WR to PRE: WL + BL/2 + tWR = 24 nCK after the WR.
+    base = {0: (ACT, {}), 20: (WR, {})}
+    assert codes(run_times(2, {**base, 44: (PRE, {})})) == []
+    assert codes(run_times(2, {**base, 43: (PRE, {})})) == [F["TWR"]]
+
+
+def test_four_activate_window_hand():
+    acts = {0: (ACT, {"bank": 0}), 5: (ACT, {"bank": 1}), 10: (ACT, {"bank": 2}),
+            15: (ACT, {"bank": 3})}
+    assert codes(run_times(4, {**acts, 24: (ACT, {"bank": 4})})) == []
+    result = run_times(4, {**acts, 23: (ACT, {"bank": 4})})
+    assert [(c, s) for _, c, s in result] == [(F["TFAW"], 1)]
+
+
+def test_refresh_postponed_hand():
+    # tREFI 6240: eight REFs postponed leave 9 x tREFI = 56160 nCK between two REFs.
+    assert codes(run_times(2, {0: (REF, {}), 56160: (REF, {})})) == []
+    late = run_times(2, {0: (REF, {}), 56161: (REF, {})})
+    assert [(t, c) for t, c, _ in late] == [(56161, F["REFRESH_OWED"])]
+    # No REF at all: one fault, at 9 x tREFI + 1, and none after it in the same gap.
+    alone = run_times(2, {0: (REF, {}), 70000: (MRS, {"bank": 3})})
+    assert [(t, c) for t, c, _ in alone] == [(56161, F["REFRESH_OWED"])]
+
+
+def test_first_violation_order():
+    cfg = default_config()
+    model = RulesModel(2, 2)
+    model.step([Slot(cke=0, cs_n=3)] * 2, 0, cfg)
+    for _ in range(8):
+        model.step([Slot(cke=3, cs_n=3)] * 2, 1, cfg)
+    # Slot 0: RD to closed banks of both ranks (CMD_CLOSED on ranks 0 and 1); slot 1: ACT.
+    _, vec, viols = model.step([encode(RD, 0b11, 3, 2, bank=1), encode(ACT, 0b10, 3, 2)], 1,
+                               cfg)
+    first = first_violation(viols, cfg.fault_en)
+    assert (first.slot, first.rank, first.code) == (0, 0, F["CMD_CLOSED"])
+    assert vec == 1 << F["CMD_CLOSED"]
+    assert first_violation(viols, 0) is None
+
+
+# ---------------------------------------------------------------------------------------------
+# Directed schedules and the legal controller
+# ---------------------------------------------------------------------------------------------
+@pytest.mark.parametrize("phases", [1, 2, 4])
+def test_directed_cases_hit_their_rule(phases):
+    for case in rule_cases(phases) + state_cases(phases):
+        model = RulesModel(phases, 1)
+        got = []
+        for slots, reset_n, cfg in case.schedule.build():
+            _, _, viols = model.step(slots, reset_n, cfg)
+            got += viols
+        found = sorted({v.code for v in got})
+        if case.code is None:
+            assert found == [], case.name
+        else:
+            assert found == [case.code], case.name
+            if case.shortfall:
+                assert got[0].shortfall == case.shortfall, case.name
+
+
+@pytest.mark.parametrize("phases,ranks", [(1, 1), (2, 2), (4, 1), (4, 2)])
+def test_legal_controller_raises_no_fault(phases, ranks):
+    cfg = default_config().copy(t_refi=400, t_rfc=120, t_xs=130)
+    ctrl = LegalController(phases, ranks, cfg, seed=phases * 10 + ranks)
+    model = RulesModel(phases, ranks)
+    for _ in range(6000):
+        _, vec, viols = model.step(ctrl.next_cycle(), 1, cfg)
+        assert vec == 0, viols
+    for name in ("ACT", "RD", "WR", "PRE", "REF", "MRS0", "ZQCS", "PDE", "PDX", "SRE", "SRX"):
+        assert ctrl.issued.get(name, 0) > 0, name
+    assert ctrl.boundary_hits > 100
+
+
+# ---------------------------------------------------------------------------------------------
+# Configuration, status and history
+# ---------------------------------------------------------------------------------------------
+def test_validation_reasons():
+    good = default_config()
+    assert validate(good, 64) == 0
+    assert validate(good.copy(freeze_count=64), 64) == 1
+    assert validate(good.copy(freeze_count=63), 64) == 0
+    assert validate(good.copy(bl_mode=3), 64) == 2
+    assert validate(good.copy(cl=4), 64) == 3
+    assert validate(good.copy(cwl=13), 64) == 4
+    assert validate(good.copy(al_mode=3), 64) == 5
+    assert validate(good.copy(nwr=9), 64) == 6
+    assert validate(good.copy(t_rcd=0), 64) == 7
+    assert validate(good.copy(t_refi=0), 64) == 28
+    assert validate(good.copy(t_refi=208), 64) == 29
+    assert validate(good.copy(t_rcd=0, bl_mode=3), 64) == 2
+
+
+def test_history_freeze_and_record():
+    model = CheckerModel(2, 1, 16, 8)
+    model.active = model.active.copy(freeze_count=2)
+    cke = Slot(cke=1, cs_n=1)
+    model.step([Slot(cke=0, cs_n=1)] * 2, 0, 0, None)
+    for _ in range(6):
+        model.step([cke, cke], 1, 0, None)
+    # RD to a closed bank in cycle N: trig_o in N + 3, the record at E = N + 2.
+    rd_cycle = model.cycle
+    outs = [model.step([encode(RD, 1, 1, 1, bank=3, addr=0x48), cke], 1, 0, None)]
+    for index in range(8):
+        act = encode(ACT, 1, 1, 1, bank=index % 8) if index < 4 else cke
+        outs.append(model.step([act, cke], 1, 0, None))
+    assert [o[0] for o in outs].index(1) == 2  # step N+2 returns the outputs of N+3
+    rec = model.record
+    assert (rec.code, rec.bank, rec.cmd, rec.slot, rec.addr) == (F["CMD_CLOSED"], 3, RD, 0,
+                                                                 0x1048)
+    assert rec.time == (rd_cycle + 2) * 2
+    # The trigger entry and two more are written, then the ring is frozen.
+    assert model.hist_state == 2 and model.hist_valid() >= 3
+    assert model.hist_trig_index() == model.hist_valid() - 3
+    # A read while frozen returns the entry; beyond the valid count an error.
+    model.step([cke, cke], 1, 0, Access(False, model.base + 2))
+    assert model.responses[-1].err == 0
+    model.step([cke, cke], 1, 0, Access(False, model.base + 8 * model.hist_valid()))
+    assert model.responses[-1].err == 1
+
+
+def test_reset_in_operation_shows_no_cke_edge():
+    # After rst_ni the first cycle's slot 0 takes its own CKE as the previous one: a command
+    # to a rank with CKE high raises neither CKE_LOW nor tXP, and banks are not yet known.
+    cfg = default_config()
+    model = RulesModel(2, 1)
+    _, vec, _ = model.step([encode(RD, 1, 1, 1, bank=2), Slot(cke=1, cs_n=1)], 1, cfg)
+    assert vec == 0
+    _, vec, _ = model.step([encode(WR, 1, 1, 1, bank=5), Slot(cke=1, cs_n=1)], 1, cfg)
+    assert vec == 1 << F["TRTW"]  # rank timing is known from the first command on
+    for _ in range(4):
+        model.step([Slot(cke=1, cs_n=1)] * 2, 1, cfg)
+    _, vec, _ = model.step([encode(PRE, 1, 1, 1, bank=2), Slot(cke=1, cs_n=1)], 1, cfg)
+    assert vec == 0

@@ -1,0 +1,457 @@
+"""Top-level bench of ddr3_timing_checker: every rule through the whole pipeline with its
+first-violation record, legal traffic, history freeze and readout, register errors, COMMIT,
+external trigger, time base, reset in operation, cover points."""
+
+import os
+import random
+
+import cocotb
+
+from ddr3_model.decode import Slot
+from ddr3_model.defs import FAULT_NAMES, NUM_FAULTS, default_config
+from ddr3_model.legal_ctrl import LegalController
+from ddr3_model.scenarios import rule_cases, state_cases
+from ddr3_model import top as T
+from ddr3_top_env import Mismatch, TopEnv, export_coverage, sample_slot_pair
+
+SEED = 5
+
+
+class ScheduleSource:
+    """Traffic source replaying a built schedule, then the DRAM held in reset (CKE low), so
+    that nothing of a case (a running refresh gap) reaches into the next."""
+
+    def __init__(self, env: TopEnv, cycles):
+        self.env = env
+        self.cycles = list(cycles)
+        self.index = 0
+
+    def __call__(self):
+        if self.index < len(self.cycles):
+            slots, reset_n, _ = self.cycles[self.index]
+            self.index += 1
+            return slots, reset_n, 0
+        return [Slot(cke=0, cs_n=self.env.all_ranks)] * self.env.phases, 0, 0
+
+    def done(self) -> bool:
+        return self.index >= len(self.cycles)
+
+
+class LegalSource:
+    def __init__(self, ctrl: LegalController):
+        self.ctrl = ctrl
+
+    def __call__(self):
+        return self.ctrl.next_cycle(), 1, 0
+
+
+async def write_cfg(env: TopEnv, cfg):
+    for offset, word in T.cfg_words(cfg).items():
+        await env.write(T.CFG_STAGED + offset, word)
+
+
+async def commit(env: TopEnv, cfg):
+    await write_cfg(env, cfg)
+    await env.write(T.REG_COMMAND, T.CMD_COMMIT)
+
+
+async def read_record(env: TopEnv):
+    for addr in (T.REG_FV_INFO, T.REG_FV_ADDR, T.REG_FV_SHORTFALL, T.REG_FV_TIME,
+                 T.REG_FV_TIME_HI, T.REG_FAULT_STICKY, T.REG_STATUS):
+        await env.read(addr)
+
+
+async def start(dut) -> TopEnv:
+    env = TopEnv(dut)
+    env.idle_cke = env.all_ranks
+    await env.start()
+    await env.idle(2)
+    return env
+
+
+def _cover_pair(case, record):
+    """Slot pair of a violating rule case: the earlier event's slot and the violation's."""
+    if case.code is not None and case.slot_q is not None and record is not None:
+        sample_slot_pair(record.code, case.slot_q, record.slot)
+
+
+@cocotb.test()
+async def identification(dut):
+    """Magic, version, parameters, history base, code counts; the reset configuration."""
+    env = await start(dut)
+    for addr in (T.REG_MAGIC, T.REG_VERSION, T.REG_PARAM, T.REG_PARAM_DEPTH,
+                 T.REG_PARAM_HIST_BASE, T.REG_PARAM_CODES, T.REG_STATUS, T.REG_COMMIT_STATUS):
+        await env.read(addr)
+    for offset in T.cfg_words(default_config()):
+        await env.read(T.CFG_STAGED + offset)
+        await env.read(T.CFG_ACTIVE + offset)
+    await env.idle(6)
+    env.check("identification")
+
+
+@cocotb.test()
+async def rule_violations(dut):
+    """Every rule at L - 1 (one fault) and L (none), in every slot pair, through the whole
+    pipeline: trig_o within 3 cycles, fault_o, sticky bit, counter and the first-violation
+    record with its shortfall and nCK time read back, then CLEAR."""
+    env = await start(dut)
+    await env.write(T.REG_IRQ_ENABLE, 0x1F)
+    cases = (rule_cases(env.phases, env.ranks, env.depth)
+             + state_cases(env.phases, env.ranks, env.depth))
+    if os.environ.get("DDR3_QUICK"):
+        cases = cases[::7]
+    for case in cases:
+        # A rule case's configuration goes in before its DRAM reset cycle.
+        env.source = None
+        if case.schedule.cfg != env.model.active:
+            await commit(env, case.schedule.cfg)
+            await env.write(T.REG_COMMAND, T.CMD_CLEAR)
+        source = ScheduleSource(env, case.schedule.build())
+        env.source = source
+        while not source.done():
+            await env.cycle()
+        await env.idle(4)
+        await read_record(env)
+        if case.code is not None:
+            await env.read(T.REG_FAULT_COUNT0 + case.code)
+        want = env.model.record
+        _cover_pair(case, want)
+        if case.code is None and want is not None:
+            raise Mismatch(f"{case.name}: legal case, model record {want}")
+        if case.code is not None and (want is None or want.code != case.code):
+            raise Mismatch(f"{case.name}: model record {want}, intent {FAULT_NAMES[case.code]}")
+        await env.write(T.REG_COMMAND, T.CMD_CLEAR)
+        await env.write(T.REG_IRQ_PENDING, 0x1F)
+        await env.idle(2)
+        if env.errors:
+            raise Mismatch(f"{case.name}: {env.errors[0]}")
+    env.source = None
+    await env.idle(4)
+    env.check("rule_violations")
+    dut._log.info("trig_o latencies: max %s over %d violations",
+                  max(env.latencies) if env.latencies else None, len(env.latencies))
+    if not env.latencies:
+        raise Mismatch("no trig_o latency measured")
+
+
+@cocotb.test()
+async def legal_traffic_and_history(dut):
+    """Long legal traffic from the controller model (all commands, power-down, self-refresh,
+    MRS, postponed refreshes): no fault, no trig_o; then SW_TRIGGER freezes the history and
+    every entry is read back."""
+    env = await start(dut)
+    cfg = default_config(env.depth).copy(t_refi=400, t_rfc=120, t_xs=130)
+    await commit(env, cfg)
+    ctrl = LegalController(env.phases, env.ranks, cfg, seed=SEED, row_w=env.row_w)
+    # A DRAM reset first, as the controller starts from one.
+    await env.cycle([Slot(cke=0, cs_n=env.all_ranks)] * env.phases, 0, 0)
+    ctrl.dram_reset()
+    env.source = LegalSource(ctrl)
+    cycles = {1: 16000, 2: 10000, 4: 6000}[env.phases]
+    if os.environ.get("DDR3_QUICK"):
+        cycles //= 4
+    await env.idle(cycles)
+    if env.model.sticky:
+        raise Mismatch(f"legal traffic: model sticky {env.model.sticky:#x}")
+    if env.latencies or env.model.record is not None:
+        raise Mismatch("legal traffic raised a fault")
+    await env.write(T.REG_COMMAND, T.CMD_SW_TRIGGER)
+    await env.idle(env.depth + 8)
+    await env.read(T.REG_STATUS)
+    await env.read(T.REG_HIST_VALID)
+    await env.read(T.REG_HIST_TRIG)
+    env.source = None
+    # Read back every entry while frozen; the model gives each word.
+    for index in range(env.model.hist_valid()):
+        for word in range(env.model.words):
+            await env.read(env.model.base + index * env.model.words + word)
+    dut._log.info("controller: %s, boundary hits %d", sorted(ctrl.issued.items()),
+                  ctrl.boundary_hits)
+    env.check("legal_traffic_and_history")
+
+
+@cocotb.test()
+async def history_freeze_and_errors(dut):
+    """A violation freezes the history after freeze_count entries; reads while recording,
+    beyond the valid entries, of unmapped addresses, and bad writes: each error response and
+    log entry; REARM records again."""
+    env = await start(dut)
+    cfg = default_config(env.depth).copy(freeze_count=5)
+    await commit(env, cfg)
+    base = env.model.base
+    # History read while recording.
+    await env.read(base)
+    # A violation (RD to a closed bank) after some commands.
+    case = [c for c in state_cases(env.phases, env.ranks, env.depth)
+            if c.name == "rd_closed"][0]
+    env.source = ScheduleSource(env, case.schedule.build())
+    await env.idle(30)
+    # A few more command cycles: ACTs and PREs on other banks, to fill the post-trigger part.
+    sched = rule_cases(env.phases, env.ranks, env.depth)[0].schedule
+    env.source = ScheduleSource(env, sched.build()[1:])
+    await env.idle(60)
+    env.source = None
+    for addr in (T.REG_STATUS, T.REG_HIST_VALID, T.REG_HIST_WPTR, T.REG_HIST_TRIG):
+        await env.read(addr)
+    valid = env.model.hist_valid()
+    for index in range(valid + 1):
+        for word in range(env.model.words):
+            await env.read(base + index * env.model.words + word)
+    # Unmapped reads.
+    for addr in (0x006, 0x013, 0x02A, 0x036, 0x058, 0x0FF, 0x103, 0x126, 0x2FF, 0x300,
+                 base + env.depth * env.model.words, 0xFFFF):
+        await env.read(addr)
+    # Bad writes: unmapped, read-only, active copy, history window, bad command codes.
+    for addr, data in ((0x007, 1), (0x000, 5), (0x021, 1), (T.CFG_ACTIVE, 0), (base, 1),
+                       (T.REG_COMMAND, 0), (T.REG_COMMAND, 9), (0x126 + 0x100, 3)):
+        await env.write(addr, data)
+    for addr in (T.REG_SERR_INFO, T.REG_SERR_ADDR, T.REG_SERR_TIME, T.REG_SERR_TIME_HI,
+                 T.REG_IRQ_PENDING):
+        await env.read(addr)
+    # CANCEL finds no pending commit (a valid COMMIT lands at once): no change, no error.
+    await env.write(T.REG_COMMAND, T.CMD_CANCEL)
+    await env.read(T.REG_COMMIT_STATUS)
+    await env.read(T.REG_SERR_INFO)
+    await env.write(T.REG_COMMAND, T.CMD_REARM)
+    await env.idle(3)
+    await env.read(T.REG_STATUS)
+    await env.read(base)
+    await env.write(T.REG_COMMAND, T.CMD_CLEAR)
+    await env.read(T.REG_SERR_INFO)
+    await env.idle(6)
+    env.check("history_freeze_and_errors")
+
+
+@cocotb.test()
+async def commit_validation_and_under_traffic(dut):
+    """Rejected COMMITs (each reason), the active copy unchanged; valid COMMITs of new limits
+    while legal traffic runs, landing at one edge."""
+    env = await start(dut)
+    good = default_config(env.depth)
+    bad_cases = [good.copy(freeze_count=env.depth), good.copy(bl_mode=3), good.copy(cl=4),
+                 good.copy(cl=17), good.copy(cwl=13), good.copy(al_mode=3), good.copy(nwr=9),
+                 good.copy(t_rcd=0), good.copy(t_refi=0), good.copy(t_ckesr=0),
+                 good.copy(t_refi=208), good.copy(freeze_count=env.depth - 1),
+                 good.copy(t_rcd=0, bl_mode=3, cl=31)]
+    bad_cases += [good.copy(**{name: 0}) for name in T.LIMIT_NAMES]
+    for bad in bad_cases:
+        await commit(env, bad)
+        for addr in (T.REG_COMMIT_STATUS, T.REG_COMMIT_COUNT, T.CFG_ACTIVE + T.CFG_MODE,
+                     T.CFG_ACTIVE + T.CFG_CTRL, T.CFG_ACTIVE + T.CFG_LIMIT0,
+                     T.CFG_STAGED + T.CFG_MODE, T.REG_IRQ_PENDING):
+            await env.read(addr)
+        await env.write(T.REG_IRQ_PENDING, 0x1F)
+        await write_cfg(env, good)
+    await env.write(T.REG_COMMAND, T.CMD_CLEAR)
+    await env.read(T.REG_COMMIT_STATUS)
+    cfg = good.copy(t_refi=400, t_rfc=120, t_xs=130)
+    await commit(env, cfg)
+    ctrl = LegalController(env.phases, env.ranks, cfg, seed=SEED + 1, row_w=env.row_w)
+    await env.cycle([Slot(cke=0, cs_n=env.all_ranks)] * env.phases, 0, 0)
+    ctrl.dram_reset()
+    env.source = LegalSource(ctrl)
+    rng = random.Random(SEED)
+    looser = cfg.copy(t_rcd=9, t_rp=9, t_ras=24, t_rc=33, t_rrd=4, t_faw=20, t_wtr=5)
+    stricter = cfg.copy(t_rcd=13, t_rp=13, t_ras=30, t_rc=43, t_rrd=6, t_faw=27, t_wtr=7)
+    for round_index in range(6):
+        await env.idle(300)
+        choice = rng.choice([looser, stricter, cfg])
+        await commit(env, choice)
+        await env.read(T.REG_COMMIT_STATUS)
+    await env.idle(200)
+    env.source = None
+    await env.read(T.REG_COMMIT_COUNT)
+    await read_record(env)
+    env.check("commit_validation_and_under_traffic")
+
+
+@cocotb.test()
+async def commit_boundary(dut):
+    """A COMMIT raising tRCD lands between an ACT and its RD: the RD is checked under the
+    set active in its D cycle, for COMMITs two cycles before to two cycles after it."""
+    from ddr3_model.decode import encode
+    from ddr3_model.defs import ACT, RD
+    env = await start(dut)
+    base_cfg = default_config(env.depth)
+    cke = env.all_ranks
+    idle = [Slot(cke=cke, cs_n=env.all_ranks)] * env.phases
+    gap_cycles = (base_cfg.t_rcd + env.phases - 1) // env.phases + 1  # legal under 11
+    new_rcd = gap_cycles * env.phases + 3  # the same distance violates the new limit
+    outcomes = []
+    for offset in (-2, -1, 0, 1, 2):
+        await commit(env, base_cfg)
+        await env.write(T.CFG_STAGED + T.CFG_LIMIT0, new_rcd)
+        await env.write(T.REG_COMMAND, T.CMD_CLEAR)
+        await env.cycle([Slot(cke=0, cs_n=env.all_ranks)] * env.phases, 0, 0)
+        for _ in range(12):
+            await env.cycle(idle, 1, 0)
+        act_cycle = env.model.cycle
+        rd_cycle = act_cycle + gap_cycles
+        s1_cycle = rd_cycle + offset
+        while env.model.cycle <= rd_cycle + 3:
+            cycle = env.model.cycle
+            if cycle == s1_cycle - 1:
+                env._queue(True, T.REG_COMMAND, T.CMD_COMMIT)
+            if cycle == act_cycle:
+                slots = [encode(ACT, 1, cke, env.ranks, bank=1, addr=0x77)] + idle[1:]
+            elif cycle == rd_cycle:
+                slots = [encode(RD, 1, cke, env.ranks, bank=1, addr=0x8)] + idle[1:]
+            else:
+                slots = idle
+            await env.cycle(slots, 1, 0)
+        await env.idle(4)
+        await read_record(env)
+        outcomes.append((offset, env.model.record is not None))
+    env.check("commit_boundary")
+    dut._log.info("COMMIT S1 offset from the RD's cycle -> tRCD fault: %s", outcomes)
+    # The RD is checked under the new limit exactly when the COMMIT's S1 is at or before
+    # the RD's pins cycle (the RD's D cycle is the next one).
+    want = [(offset, offset <= 0) for offset in (-2, -1, 0, 1, 2)]
+    if outcomes != want:
+        raise Mismatch(f"commit boundary {outcomes}, the specification gives {want}")
+
+
+@cocotb.test()
+async def trig_in_and_time_base(dut):
+    """trig_i freezes the history when enabled (not when disabled); the time base loads and
+    reads atomically; SW_TRIGGER pulses trig_o."""
+    env = await start(dut)
+    await commit(env, default_config(env.depth).copy(freeze_count=2, trig_in_en=0))
+    cke = env.all_ranks
+    await env.cycle([Slot(cke=0, cs_n=env.all_ranks)] * env.phases, 0, 0)
+    for index in range(20):
+        await env.cycle([Slot(cke=cke, cs_n=env.all_ranks)] * env.phases, 1, int(index == 10))
+    await env.read(T.REG_STATUS)
+    await commit(env, default_config(env.depth).copy(freeze_count=2, trig_in_en=1))
+    for index in range(20):
+        await env.cycle([Slot(cke=cke if index % 2 else 0, cs_n=env.all_ranks)]
+                        * env.phases, 1, int(index == 5))
+    await env.read(T.REG_STATUS)
+    await env.read(T.REG_HIST_VALID)
+    await env.read(T.REG_HIST_TRIG)
+    await env.write(T.REG_TIME_LOAD_LO, 0xFFFF_FFF0)
+    await env.write(T.REG_TIME_LOAD_HI, 0x0000_0012)
+    for _ in range(12):
+        await env.read(T.REG_TIMESTAMP)
+        await env.read(T.REG_TIMESTAMP_HI)
+    await env.write(T.REG_COMMAND, T.CMD_SW_TRIGGER)
+    await env.idle(6)
+    env.check("trig_in_and_time_base")
+
+
+@cocotb.test()
+async def reset_in_operation(dut):
+    """rst_ni while legal traffic runs: every control flop back to reset (configuration,
+    status, history), the slave grant low for a cycle; design = model throughout."""
+    env = await start(dut)
+    cfg = default_config(env.depth).copy(t_refi=400, t_rfc=120, t_xs=130)
+    ctrl = LegalController(env.phases, env.ranks, cfg, seed=SEED + 2, row_w=env.row_w,
+                           features={"ap", "prea", "bc4"})
+    await commit(env, cfg)
+    await env.cycle([Slot(cke=0, cs_n=env.all_ranks)] * env.phases, 0, 0)
+    ctrl.dram_reset()
+    env.source = LegalSource(ctrl)
+    await env.idle(600)
+    await env.read(T.REG_COMMIT_COUNT)
+    await env.reset_in_operation()
+    await env.idle(2)
+    for addr in (T.REG_COMMIT_COUNT, T.REG_STATUS, T.REG_HIST_VALID, T.CFG_ACTIVE + T.CFG_LIMIT0,
+                 T.CFG_STAGED + T.CFG_CTRL, T.REG_FAULT_STICKY, T.REG_IRQ_ENABLE):
+        await env.read(addr)
+    await commit(env, cfg)
+    await env.idle(800)
+    env.source = None
+    await read_record(env)
+    await env.read(T.REG_COMMIT_COUNT)
+    await env.idle(4)
+    env.check("reset_in_operation")
+
+
+@cocotb.test()
+async def reset_in_operation_no_alarm(dut):
+    """A bank is open and CKE high when rst_ni pulses; the first command after it is a legal
+    RD to that bank. The rules promise no alarm after a reset in operation."""
+    env = await start(dut)
+    s_cfg = default_config(env.depth)
+    await commit(env, s_cfg)
+    cke = env.all_ranks
+    idle = [Slot(cke=cke, cs_n=env.all_ranks)] * env.phases
+    await env.cycle([Slot(cke=0, cs_n=env.all_ranks)] * env.phases, 0, 0)
+    for _ in range(10):
+        await env.cycle(idle, 1, 0)
+    from ddr3_model.decode import encode
+    from ddr3_model.defs import ACT, RD
+    await env.cycle([encode(ACT, 1, cke, env.ranks, bank=2, addr=0x55)] + idle[1:], 1, 0)
+    for _ in range(40):
+        await env.cycle(idle, 1, 0)
+    env.source = lambda: (idle, 1, 0)
+    await env.reset_in_operation()
+    env.source = None
+    await env.cycle([encode(RD, 1, cke, env.ranks, bank=2, addr=0x10)] + idle[1:], 1, 0)
+    for _ in range(8):
+        await env.cycle(idle, 1, 0)
+    await read_record(env)
+    env.check("reset_in_operation_no_alarm")
+    if env.model.record is not None or env.latencies:
+        raise Mismatch(f"a reset in operation raised an alarm: {env.model.record}")
+
+
+@cocotb.test()
+async def perturbed_traffic(dut):
+    """Legal traffic with commands one nCK early now and then: every violation's trig_o,
+    counters, sticky bits and record; the history frozen by the first one, read back whole;
+    REARM and CLEAR between rounds."""
+    env = await start(dut)
+    cfg = default_config(env.depth).copy(t_refi=400, t_rfc=120, t_xs=130)
+    await commit(env, cfg)
+    await env.write(T.REG_IRQ_ENABLE, 0x1F)
+    ctrl = LegalController(env.phases, env.ranks, cfg, seed=SEED + 3, row_w=env.row_w,
+                           p_violate=0.03)
+    await env.cycle([Slot(cke=0, cs_n=env.all_ranks)] * env.phases, 0, 0)
+    ctrl.dram_reset()
+    for round_index in range(3):
+        env.source = LegalSource(ctrl)
+        await env.idle({1: 2500, 2: 1500, 4: 1000}[env.phases])
+        # Reads go on while traffic runs; the history is read once frozen.
+        await read_record(env)
+        for code in range(NUM_FAULTS):
+            await env.read(T.REG_FAULT_COUNT0 + code)
+        await env.read(T.REG_HIST_VALID)
+        await env.read(T.REG_HIST_TRIG)
+        if env.model.hist_state == T.FROZEN:
+            for index in range(env.model.hist_valid()):
+                for word in range(env.model.words):
+                    await env.read(env.model.base + index * env.model.words + word)
+        await env.write(T.REG_COMMAND, T.CMD_REARM)
+        await env.write(T.REG_COMMAND, T.CMD_CLEAR)
+        await env.write(T.REG_FAULT_STICKY, 0xFFFFFF)
+        await env.read(T.REG_IRQ_PENDING)
+    env.source = None
+    await env.idle(6)
+    if len(env.latencies) < 10:
+        raise Mismatch(f"perturbed traffic: only {len(env.latencies)} violations")
+    env.check("perturbed_traffic")
+
+
+@cocotb.test()
+async def cover_points(dut):
+    """Every rule, every command in every slot, and every slot pair of the directed cases was
+    hit (the cover database of this simulation's earlier tests)."""
+    from cocotb_coverage.coverage import coverage_db
+    phases = int(dut.PHASES.value)
+    path = os.environ.get("DDR3_COVER_DB")
+    if path:
+        export_coverage(path)
+    missing = []
+    rule_bins = coverage_db["top.rule"].detailed_coverage
+    missing += [f"rule {FAULT_NAMES[c]}" for c, hits in rule_bins.items() if hits == 0]
+    cmd_slot = coverage_db["top.command_x_slot"].detailed_coverage
+    for (cmd, slot), hits in cmd_slot.items():
+        # CKE events PDE/PDX/SRX and SRE count as commands in every slot.
+        if slot < phases and hits == 0:
+            missing.append(f"command {cmd} slot {slot}")
+    pairs = coverage_db["top.rule_pair"].detailed_coverage
+    missing += [f"{FAULT_NAMES[code]} slots {q}->{p}" for (code, q, p), hits in pairs.items()
+                if q < phases and p < phases and hits == 0]
+    if missing:
+        raise Mismatch(f"cover points not hit: {missing[:12]} ({len(missing)} in all)")

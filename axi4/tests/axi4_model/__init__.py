@@ -1,0 +1,1 @@
+"""Reference model of axi4_checker, written from its specification chapter."""

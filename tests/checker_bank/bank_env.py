@@ -1,4 +1,4 @@
-"""Checker-bank bench environment: drives tap_i, cfg_i/cfg_next_i, ts_i, clear_i and
+"""Checker-bank bench environment: drives tap_i, cfg_i, ts_i (the 64-bit time), clear_i and
 sticky_clr_i one E cycle at a time, steps the reference model and compares fault_o, status_o
 and fault_pin_o with it every cycle. Cover points are sampled from the model."""
 
@@ -12,12 +12,20 @@ from cocotb_coverage.coverage import CoverPoint, coverage_db
 
 from sp_model.checkers import CheckerBankModel, FirstFault
 from sp_model.config import Config, pack_cfg
-from sp_model.defs import (ADDR_W, EVT_W, FAULT_NAMES, ID_REUSE, ID_W, NUM_FAULTS,
-                           OUTSTANDING_OVF, TS_MASK, TS_W, PortCycle, mask, pack_tap)
+from sp_model.defs import (ADDR_W, DATA_W, EVT_W, FAULT_NAMES, ID_REUSE, ID_W, NUM_FAULTS,
+                           OUTSTANDING_OVF, TIME_MASK, TIME_W, PortCycle, layout_width, mask,
+                           pack_tap, unpack_fields)
 from sp_model.tap import TapModel
 
 CLK_PERIOD_NS = 10
-FIRST_W = 1 + NUM_FAULTS + TS_W + 2 * ID_W + ADDR_W
+# The history age field of the first-fault record (WR_TRACK <= 256).
+AGE_W = 8
+# first_fault_t, most significant field first (the checker-bank chapter's field table).
+FIRST_LAYOUT = [("valid", 1), ("fault", NUM_FAULTS), ("ts", TIME_W), ("req_id", ID_W),
+                ("rsp_id", ID_W), ("addr", ADDR_W), ("rsp_valid", 1), ("rsp_hit", 1),
+                ("rsp_exp", 1), ("rd_addr", ADDR_W), ("rdata", DATA_W), ("exp_data", DATA_W),
+                ("age", AGE_W)]
+FIRST_W = layout_width(FIRST_LAYOUT)
 STATUS_W = NUM_FAULTS + NUM_FAULTS * EVT_W + FIRST_W
 
 
@@ -29,15 +37,8 @@ def bench_params():
 
 
 def unpack_status(word):
-    """bank_status_t: sticky, count[5..0], first (valid, fault, ts, req_id, rsp_id, addr)."""
-    first_word = word & mask(FIRST_W)
-    first = FirstFault(
-        valid=first_word >> (FIRST_W - 1) & 1,
-        fault=first_word >> (TS_W + 2 * ID_W + ADDR_W) & mask(NUM_FAULTS),
-        ts=first_word >> (2 * ID_W + ADDR_W) & TS_MASK,
-        req_id=first_word >> (ID_W + ADDR_W) & mask(ID_W),
-        rsp_id=first_word >> ADDR_W & mask(ID_W),
-        addr=first_word & mask(ADDR_W))
+    """bank_status_t: sticky, count[5..0], first (FIRST_LAYOUT)."""
+    first = FirstFault(**unpack_fields(FIRST_LAYOUT, word & mask(FIRST_W)))
     word >>= FIRST_W
     counts = [(word >> (EVT_W * bit)) & mask(EVT_W) for bit in range(NUM_FAULTS)]
     sticky = word >> (EVT_W * NUM_FAULTS) & mask(NUM_FAULTS)
@@ -77,6 +78,18 @@ def sample_response(outcome):
     pass
 
 
+# The first-fault record of a RAW_MISMATCH names the age of the write that set the expectation.
+@CoverPoint("bank.first.raw_age", vname="age", bins=list(range(_WR_TRACK)))
+def sample_first_age(age):
+    pass
+
+
+# What the first-fault record holds of the response channel.
+@CoverPoint("bank.first.rsp", vname="kind", bins=["none", "orphan", "unchecked", "expected"])
+def sample_first_rsp(kind):
+    pass
+
+
 def unreachable_bins():
     """Fault bins the specification rules out for this build's parameters."""
     bins = set()
@@ -89,13 +102,18 @@ def unreachable_bins():
     return bins
 
 
+# The random runs must hit these (the directed first-fault cases sample the first-fault points
+# as well: a record is set once per CLEAR, too rarely for random traffic alone).
+COVER_GOALS = ("bank.fault.kind", "bank.history.hit_age", "bank.reuse.when",
+               "bank.order.response", "bank.first.raw_age", "bank.first.rsp")
+
+
 def cover_goals():
     """Bins not hit by the random runs of this build (every bin is a goal unless the
     specification makes it unreachable at these parameters)."""
     missing = []
     skip = unreachable_bins()
-    for name in ("bank.fault.kind", "bank.history.hit_age", "bank.reuse.when",
-                 "bank.order.response"):
+    for name in COVER_GOALS:
         item = coverage_db[name]
         for bin_key, hits in item.detailed_coverage.items():
             if hits == 0 and (name, bin_key) not in skip:
@@ -138,7 +156,7 @@ class BankEnv:
     async def start(self, ts=0):
         """Clock, reset from random initial state, model reset."""
         dut = self.dut
-        self.ts = ts & TS_MASK
+        self.ts = ts & TIME_MASK
         # Random initial state: put reset and clock low at once (before the first evaluation
         # where possible), then give rst_ni a falling edge so the asynchronous reset acts.
         dut.clk_i.value = Immediate(0)
@@ -161,7 +179,6 @@ class BankEnv:
         dut = self.dut
         dut.tap_i.value = 0
         dut.cfg_i.value = self._packed
-        dut.cfg_next_i.value = self._packed
         dut.ts_i.value = self.ts
         dut.clear_i.value = 0
         dut.sticky_clr_i.value = 0
@@ -190,19 +207,19 @@ class BankEnv:
         self.drive_idle()
         for _ in range(cycles):
             await RisingEdge(dut.clk_i)
-            self.ts = (self.ts + 1) & TS_MASK
+            self.ts = (self.ts + 1) & TIME_MASK
         await Timer(1, "ns")
         self.check_reset_status("during reset")
         dut.rst_ni.value = 1
         # Continue in the cycle after the edge: cycle() expects to start just after an edge.
         await RisingEdge(dut.clk_i)
-        self.ts = (self.ts + 1) & TS_MASK
+        self.ts = (self.ts + 1) & TIME_MASK
         self.reset_model()
         self.check_reset_status("first cycle after reset")
 
     # --------------------------------------------------------------------------------------
     def commit(self, cfg):
-        """The next cycle() is a landing cycle: cfg_next_i = cfg, then cfg is active."""
+        """The next cycle() is a landing cycle: cfg is active from the cycle after it."""
         self.next_cfg = cfg.copy()
 
     def make_record(self, port):
@@ -225,11 +242,9 @@ class BankEnv:
         dut = self.dut
         if rec is None:
             rec = self.make_record(port if port is not None else PortCycle())
-        next_cfg = self.next_cfg if self.next_cfg is not None else self.cfg
-        next_packed = pack_cfg(next_cfg) if self.next_cfg is not None else self._packed
+        next_packed = pack_cfg(self.next_cfg) if self.next_cfg is not None else self._packed
         dut.tap_i.value = pack_tap(rec)
         dut.cfg_i.value = self._packed
-        dut.cfg_next_i.value = next_packed
         dut.ts_i.value = self.ts
         dut.clear_i.value = 1 if clear else 0
         dut.sticky_clr_i.value = sticky_clr & mask(NUM_FAULTS)
@@ -260,10 +275,12 @@ class BankEnv:
                        f"{model.raw:#04x}; tap {rec}")
         if self.cover:
             self.sample_cover(expected)
+        if self.model.first is not exp_first:
+            self.sample_first(self.model.first)
 
         await RisingEdge(dut.clk_i)
         self.cycle_count += 1
-        self.ts = (self.ts + 1) & TS_MASK
+        self.ts = (self.ts + 1) & TIME_MASK
         if self.next_cfg is not None:
             self.cfg = self.next_cfg
             self._packed = next_packed
@@ -290,6 +307,21 @@ class BankEnv:
             else:
                 sample_response("match")
 
+    def sample_first(self, first):
+        """Cover points of a first-fault record just set (directed and random cases alike)."""
+        if not first.valid:
+            return
+        if first.fault >> 4 & 1 and first.rsp_exp:
+            sample_first_age(first.age)
+        if not first.rsp_valid:
+            sample_first_rsp("none")
+        elif not first.rsp_hit:
+            sample_first_rsp("orphan")
+        elif not first.rsp_exp:
+            sample_first_rsp("unchecked")
+        else:
+            sample_first_rsp("expected")
+
     async def idle(self, cycles):
         for _ in range(cycles):
             await self.cycle()
@@ -311,7 +343,7 @@ class BankEnv:
         first = self.model.first.copy()
         for _ in range(cycles):
             self.model.step(rec, self.cfg, self.ts)
-            self.ts = (self.ts + 1) & TS_MASK
+            self.ts = (self.ts + 1) & TIME_MASK
         # The timestamp input is held during these cycles, so none of them may be the first
         # fault: the first-fault record must be set before (by the compared first cycle).
         if self.model.first != first:

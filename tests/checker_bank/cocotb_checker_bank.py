@@ -21,7 +21,7 @@ from bank_env import BankEnv, bench_params, cover_goals, fault_names  # noqa: E4
 from port_agent import KINDS, REQ_KINDS, RSP_KINDS, PortAgent  # noqa: E402
 from sp_model.defs import (DATA_W, EVT_MAX, FAULT_ALL, FAULT_NAMES, GNT_TIMEOUT,  # noqa: E402
                            ID_REUSE, ID_W, NUM_FAULTS, ORPHAN_RSP, OUTSTANDING_OVF, RAW_MISMATCH,
-                           REQ_UNSTABLE, TS_MASK, PortCycle, pack_tap)
+                           REQ_UNSTABLE, TIME_MASK, PortCycle, pack_tap)
 
 UNST = 1 << REQ_UNSTABLE
 ORPH = 1 << ORPHAN_RSP
@@ -668,7 +668,7 @@ async def grant_limit_from_reset(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def grant_limit_change_while_waiting(dut):
-    """A commit of a new grant limit lands while a request waits (cfg_next_i carries it)."""
+    """A commit of a new grant limit lands while a request waits."""
     env = await make_env(dut, "gnt_limit_change", 800)
 
     async def run(old, land_at, new, total, fault_at, what):
@@ -912,8 +912,8 @@ async def sticky_clear_same_cycle_fault(dut):
 async def first_fault_record(dut):
     """The first-fault record holds vector, timestamp, request id, response id and address of
     the first faulting cycle since reset or CLEAR; later faults do not change it; a disabled
-    fault does not set it; it survives a timestamp wrap."""
-    env = await make_env(dut, "first_fault", 200, ts=TS_MASK - 8)
+    fault does not set it; it survives a wrap of the 64-bit time."""
+    env = await make_env(dut, "first_fault", 200, ts=TIME_MASK - 8)
     await env.idle(2)
     await set_cfg(env, fault_en=FAULT_ALL & ~ORPH)
     await expect(env, rsp(4, 0, addr=0x1111, id=1), NONE, "disabled orphan")
@@ -942,6 +942,208 @@ async def first_fault_record(dut):
     env.finish()
 
 
+
+def first_check(env, what, **want):
+    """The model's first-fault record must hold the fields the specification gives (`want`),
+    and every field that depends on a clear flag must be 0; the scoreboard compares the
+    design with the model from the next cycle on."""
+    first = env.model.first
+    bad = {name: (getattr(first, name), value) for name, value in want.items()
+           if getattr(first, name) != value}
+    if not first.rsp_valid:
+        bad.update({name: (getattr(first, name), 0) for name in ("rsp_hit", "rdata")
+                    if getattr(first, name)})
+    if not first.rsp_hit:
+        bad.update({name: (getattr(first, name), 0) for name in ("rsp_exp", "rd_addr")
+                    if getattr(first, name)})
+    if not first.rsp_exp:
+        bad.update({name: (getattr(first, name), 0) for name in ("exp_data", "age")
+                    if getattr(first, name)})
+    model_check(env, not bad, f"{what}: first-fault record {first}: (model, spec) {bad}")
+
+
+async def fill_history(env, entries):
+    """Grant the writes `entries` [(addr, data)], oldest first, so that the last one is the
+    newest (age 0) of the history."""
+    for addr, data in entries:
+        await expect(env, wr(addr, data), NONE, f"write {addr:#x}={data:#x}")
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def first_fault_raw_ages(dut):
+    """The stale read's first-fault record at every age 0 .. WR_TRACK-1 of the newest
+    matching write, with older matching writes behind it: the read's address and id, the
+    newest match's data as expected, the data returned (an older match's, or other), the
+    age of the newest match, and the request channel's own fields of that cycle."""
+    depth = bench_params()[1]
+    env = await make_env(dut, "first_fault_raw_ages", 400 + 6 * depth * depth,
+                         ts=0x1234_5678_9ABC_0000)
+    target = 0x0440
+    for age in range(depth):
+        # The target address at ages age, age+2, age+4 ..., other addresses in between.
+        entries = []
+        for pos in reversed(range(depth)):
+            if pos >= age and (pos - age) % 2 == 0:
+                entries.append((target, 0xA000_0000 | pos << 8 | age))
+            else:
+                entries.append((0x0500 + pos, 0xB000_0000 | pos))
+        await fill_history(env, entries)
+        newest = 0xA000_0000 | age << 8 | age
+        older = [data for addr, data in entries if addr == target and data != newest]
+        returned = older[-1] if older else newest ^ 0x0001_0000
+        rid = (age + 1) % NUM_IDS
+        await expect(env, rd(target, rid), NONE, f"read of the target, newest match at {age}")
+        model_check(env, env.model.order.hit_age == age,
+                    f"hit age {env.model.order.hit_age}, spec {age}")
+        await env.cycle(clear=True)
+        ts_fault = env.ts
+        # The request channel is idle (req low) with other fields: they are recorded as tapped.
+        port = PortCycle(req=0, addr=0x7A5A, id=(rid + 3) % NUM_IDS, wdata=0x1111_2222,
+                         rvalid=1, rsp_id=rid, rdata=returned)
+        await expect(env, port, RAW, f"stale data at age {age}")
+        first_check(env, f"age {age}", valid=1, fault=RAW, ts=ts_fault, req_id=port.id,
+                    addr=port.addr, rsp_id=rid, rsp_valid=1, rsp_hit=1, rsp_exp=1,
+                    rd_addr=target, rdata=returned, exp_data=newest, age=age)
+        # A later mismatch does not replace it.
+        await expect(env, rd(target, rid), NONE, "read again")
+        await expect(env, rsp(rid, newest ^ 4), RAW, "a second mismatch")
+        first_check(env, f"age {age}, kept", age=age, exp_data=newest, ts=ts_fault)
+    await env.idle(2)
+    env.finish()
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def first_fault_orphan(dut):
+    """An orphan response's first-fault record: rsp_hit 0, so no read address, expectation
+    or age, but the response's data and id, and the request channel's fields (a granted
+    write in the same cycle)."""
+    env = await make_env(dut, "first_fault_orphan", 200, ts=(1 << 40) - 3)
+    await fill_history(env, [(0x20, 0x5555)])
+    await expect(env, rd(0x20, 2), NONE, "read id 2 (tracked, expectation)")
+    ts_fault = env.ts
+    await expect(env, with_rsp(wr(0x321, 0xFEED, wid=6), 5, 0xDEAD_BEEF), ORPH,
+                 "orphan id 5 with a granted write")
+    first_check(env, "orphan", valid=1, fault=ORPH, ts=ts_fault, req_id=6, addr=0x321,
+                rsp_id=5, rsp_valid=1, rsp_hit=0, rsp_exp=0, rd_addr=0,
+                rdata=0xDEAD_BEEF, exp_data=0, age=0)
+    await expect(env, rsp(2, 0x5555), NONE, "the tracked read answers")
+    # After CLEAR: a response in its own read's grant cycle is an orphan too (no hit).
+    await env.cycle(clear=True)
+    ts_fault = env.ts
+    await expect(env, with_rsp(rd(0x20, 3), 3, 0x5555), ORPH, "response in its grant cycle")
+    first_check(env, "orphan in the grant cycle", valid=1, fault=ORPH, ts=ts_fault, req_id=3,
+                addr=0x20, rsp_id=3, rsp_valid=1, rsp_hit=0, rdata=0x5555)
+    await expect(env, rsp(3, 0x5555), NONE, "its response, checked")
+    env.finish()
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def first_fault_both_channels(dut):
+    """A request fault and a response fault in one cycle: the record keeps both channels.
+    Also a request fault alone (rsp_valid 0: response fields 0 whatever rdata holds), with
+    a response to a tracked read without expectation (rsp_exp 0) and with a matching one
+    (rsp_exp 1, no RAW_MISMATCH but the entry's fields)."""
+    env = await make_env(dut, "first_fault_both", 400, ts=0xFFFF_FFFF_0000_0000)
+    # A CLEAR in the fault cycle itself makes that cycle the first (whatever came before,
+    # such as the GNT_TIMEOUT of a pending request in the minimum build, where L = 1).
+    wait = first_wait(env)
+    # ID_REUSE (request) and RAW_MISMATCH (response) in one cycle.
+    await fill_history(env, [(0x31, 0x3100), (0x30, 0x3000)])
+    await expect(env, rd(0x30, 1), NONE, "read A id 1 (age 0)")
+    await expect(env, rd(0x31, 2), full_if(env, 1), "read B id 2")
+    if env.outstanding >= 2:
+        ts_fault = env.ts
+        await expect(env, with_rsp(rd(0x77, 2), 1, 0x3001), REUSE | RAW | full_if(env, 1),
+                     "id 2 reused while id 1 answers with stale data", clear=True)
+        first_check(env, "reuse and mismatch", valid=1, fault=REUSE | RAW | full_if(env, 1),
+                    ts=ts_fault, req_id=2, addr=0x77, rsp_id=1, rsp_valid=1, rsp_hit=1,
+                    rsp_exp=1, rd_addr=0x30, rdata=0x3001, exp_data=0x3000, age=0)
+        await expect(env, rsp(2, 0), NONE, "id 2 now has no expectation")
+    else:
+        # One entry: id 2 was not tracked, so no reuse can meet a tracked response.
+        await expect(env, rsp(1, 0x3000), NONE, "id 1 matches")
+        await expect(env, rsp(2, 0x3100), ORPH, "id 2 was not tracked")
+    # REQ_UNSTABLE alone, rvalid low with junk response fields.
+    await expect(env, wr(0x40, 0x1, gnt=0, wid=3), wait, "write pending")
+    ts_fault = env.ts
+    await expect(env, PortCycle(req=0, addr=0x41, id=4, rsp_id=6, rdata=0x6666_6666), UNST,
+                 "request withdrawn, rvalid low", clear=True)
+    first_check(env, "request fault alone", valid=1, fault=UNST, ts=ts_fault, req_id=4,
+                addr=0x41, rsp_id=6, rsp_valid=0, rsp_hit=0, rdata=0)
+    # REQ_UNSTABLE with a response to a tracked read that has no expectation.
+    await expect(env, rd(0x99, 5), NONE, "read of a never-written address")
+    await expect(env, wr(0x42, 0x2, gnt=0, wid=0), wait, "write pending")
+    ts_fault = env.ts
+    await expect(env, with_rsp(wr(0x43, 0x2, gnt=1, wid=0), 5, 0x9999), UNST,
+                 "changed write granted, unchecked response", clear=True)
+    first_check(env, "unchecked response", valid=1, fault=UNST, ts=ts_fault, req_id=0,
+                addr=0x43, rsp_id=5, rsp_valid=1, rsp_hit=1, rsp_exp=0, rd_addr=0x99,
+                rdata=0x9999)
+    # REQ_UNSTABLE with a matching response: the entry's fields, no mismatch.
+    await expect(env, rd(0x43, 6), NONE, "read of the write just granted (age 0)")
+    await expect(env, rd(0x44, 7, gnt=0), wait, "read pending")
+    ts_fault = env.ts
+    await expect(env, with_rsp(rd(0x45, 7, gnt=0), 6, 0x2), UNST,
+                 "changed read, matching response", clear=True)
+    first_check(env, "matching response", valid=1, fault=UNST, ts=ts_fault, req_id=7,
+                addr=0x45, rsp_id=6, rsp_valid=1, rsp_hit=1, rsp_exp=1, rd_addr=0x43,
+                rdata=0x2, exp_data=0x2, age=0)
+    await expect(env, PortCycle(), UNST, "withdrawn")
+    await env.idle(2)
+    env.finish()
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def first_fault_after_reuse(dut):
+    """A read that reuses an outstanding id overwrites the whole entry: the stale response's
+    record names the newer read's address, expectation and age, not the older read's."""
+    env = await make_env(dut, "first_fault_reuse", 200, ts=0x8000_0000_0000_0000)
+    two = env.wr_track >= 2
+    await fill_history(env, [(0x70, 0x7000), (0x71, 0x7100)] if two else [(0x71, 0x7100)])
+    await expect(env, rd(0x71, 4), NONE, "read B id 4 (age 0)")
+    if two:
+        await expect(env, rd(0x70, 4), REUSE | full_if(env, 1), "id 4 reused by read A (age 1)")
+        addr, data, age = 0x70, 0x7000, 1
+    else:
+        await expect(env, wr(0x72, 0x7200), NONE, "write C")
+        await expect(env, rd(0x72, 4), REUSE | full_if(env, 1), "id 4 reused by read C")
+        addr, data, age = 0x72, 0x7200, 0
+    ts_fault = env.ts
+    await expect(env, rsp(4, 0x7100), RAW, "the older read's data returned", clear=True)
+    first_check(env, "after reuse", valid=1, fault=RAW, ts=ts_fault, rsp_id=4, rsp_valid=1,
+                rsp_hit=1, rsp_exp=1, rd_addr=addr, rdata=0x7100, exp_data=data, age=age)
+    await expect(env, rsp(4, data), ORPH, "one entry per id: retired")
+    await env.idle(2)
+    env.finish()
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def first_fault_clear_in_fault_cycle(dut):
+    """CLEAR in the cycle of a RAW_MISMATCH: the record of an earlier fault is replaced by
+    this cycle's, every field from this cycle (the older record's response fields do not
+    survive)."""
+    env = await make_env(dut, "first_fault_clear", 200, ts=0x0000_0001_FFFF_FFFE)
+    age = 1 if env.wr_track >= 2 else 0
+    await fill_history(env, [(0x60, 0x6000), (0x61, 0x6100)][:age + 1])
+    await expect(env, rd(0x60, 1), NONE, f"read A id 1 (age {age})")
+    ts_old = env.ts
+    await expect(env, with_rsp(wr(0x62, 0x6200, wid=3), 4, 0xAAAA), ORPH, "older fault")
+    first_check(env, "older fault", ts=ts_old, rsp_hit=0, rdata=0xAAAA, addr=0x62)
+    ts_fault = env.ts
+    await expect(env, PortCycle(req=1, gnt=0, we=0, addr=0x63, id=2, rvalid=1, rsp_id=1,
+                                rdata=0x6100), RAW | first_wait(env), "mismatch with CLEAR",
+                 clear=True)
+    first_check(env, "CLEAR in the fault cycle", valid=1, ts=ts_fault, req_id=2, addr=0x63,
+                rsp_id=1, rsp_valid=1, rsp_hit=1, rsp_exp=1, rd_addr=0x60, rdata=0x6100,
+                exp_data=0x6000, age=age)
+    await expect(env, rd(0x63, 2), NONE, "the pending read granted")
+    await expect(env, rsp(2, 0), NONE, "its response")
+    await env.cycle(clear=True)
+    model_check(env, env.model.first == type(env.model.first)(),
+                "CLEAR without a fault empties the record")
+    await env.idle(2)
+    env.finish()
+
 async def alternate(env, ports, cycles):
     """Drive the ports in turn for `cycles` cycles without comparing each (the design runs
     with Python only driving); the model steps the same cycles; the next cycle() compares."""
@@ -955,7 +1157,7 @@ async def alternate(env, ports, cycles):
         dut.tap_i.value = words[index % len(words)]
         await RisingEdge(dut.clk_i)
         env.model.step(recs[index % len(recs)], env.cfg, env.ts)
-        env.ts = (env.ts + 1) & TS_MASK
+        env.ts = (env.ts + 1) & TIME_MASK
     env.cycle_count += cycles
     if env.cycle_count > env.cycle_budget:
         raise AssertionError(f"[{env.name}] watchdog: cycle budget exhausted")
@@ -1073,7 +1275,9 @@ async def random_run(dut, seed, cycles, inject_every=120, legal_only=False, pair
     """Random traffic on a fixed seed. Every cycle the scoreboard compares the design with
     the model; the agent's own reading of each injection must agree with the model."""
     rng = random.Random(seed)
-    env = await make_env(dut, f"random_seed{seed}", cycles + 200, ts=rng.getrandbits(28))
+    # The upper half of the time is set so that every bit of ts_i reaches the record.
+    env = await make_env(dut, f"random_seed{seed}", cycles + 200,
+                         ts=(0x5A5A_5A5A << 32) | rng.getrandbits(28))
     env.cover = True
     agent = PortAgent(rng, outstanding=env.outstanding, wr_track=env.wr_track)
     reset_at = set() if legal_only else {rng.randint(cycles // 4, 3 * cycles // 4)

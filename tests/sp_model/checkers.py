@@ -7,7 +7,7 @@ from dataclasses import dataclass
 
 from .defs import (ADDR_W, DATA_W, EVT_MAX, FAULT_ALL, GNT_TIMEOUT, ID_REUSE, ID_W,
                    MAX_GNT_LAT, NUM_FAULTS, ORPHAN_RSP, OUTSTANDING, OUTSTANDING_OVF,
-                   RAW_MISMATCH, REQ_UNSTABLE, TS_MASK, WR_TRACK, mask)
+                   RAW_MISMATCH, REQ_UNSTABLE, TIME_MASK, WR_TRACK, mask)
 
 ADDR_MASK = mask(ADDR_W)
 DATA_MASK = mask(DATA_W)
@@ -16,16 +16,32 @@ ID_MASK = mask(ID_W)
 
 @dataclass
 class FirstFault:
-    """First-fault record: the first cycle with any enabled fault since reset or CLEAR."""
+    """First-fault record: both channels' context of the first cycle with any enabled fault
+    since reset or CLEAR (doc/checkers.rst, first-fault record). `ts` is the 64-bit time."""
     valid: int = 0
     fault: int = 0
     ts: int = 0
     req_id: int = 0
     rsp_id: int = 0
     addr: int = 0
+    rsp_valid: int = 0
+    rsp_hit: int = 0
+    rsp_exp: int = 0
+    rd_addr: int = 0
+    rdata: int = 0
+    exp_data: int = 0
+    age: int = 0
 
     def copy(self):
-        return FirstFault(self.valid, self.fault, self.ts, self.req_id, self.rsp_id, self.addr)
+        return FirstFault(**vars(self))
+
+
+@dataclass
+class ReadEntry:
+    """One valid entry of the outstanding-read table (the id is its key)."""
+    addr: int
+    expected: object          # the expected word, or None: no expectation, not checked
+    age: int = 0              # history age of the write that set the expectation (0 without)
 
 
 class ReqStableModel:
@@ -94,11 +110,12 @@ class OrderModel:
         self.reset()
 
     def reset(self):
-        # id -> expected word, or None for a read with no expectation (not checked).
+        # id -> ReadEntry of an outstanding read.
         self.table = {}
         # Granted writes, newest first: (addr, wdata).
         self.history = []
         self.prev_retired = None
+        self.rsp_entry = None
         self.clear_cover()
 
     def clear_cover(self):
@@ -120,25 +137,29 @@ class OrderModel:
         self.clear_cover()
         orphan = reuse = ovf = mismatch = False
         retiring = None
+        # The entry the response hits, as it stood at the start of the cycle.
+        self.rsp_entry = None
         if rec.rvalid:
             if rec.rsp_id in self.table:
                 retiring = rec.rsp_id
-                expected = self.table[retiring]
-                if expected is not None:
+                entry = self.table[retiring]
+                self.rsp_entry = ReadEntry(entry.addr, entry.expected, entry.age)
+                if entry.expected is not None:
                     self.checked = True
-                    mismatch = rec.rdata != expected
+                    mismatch = rec.rdata != entry.expected
             else:
                 orphan = True
         if rec.req and rec.gnt and not rec.we:
             age, expected = self.lookup(rec.addr)
             self.hit_age = age
+            entry = ReadEntry(rec.addr, expected, age if expected is not None else 0)
             self.reuse_same_cycle = retiring is not None and rec.id == retiring
             self.reuse_next_cycle = self.prev_retired is not None and rec.id == self.prev_retired
             staying = len(self.table) - (1 if retiring is not None else 0)
             if rec.id in self.table and rec.id != retiring:
                 reuse = True
                 ovf = staying >= self.outstanding
-                self.table[rec.id] = expected
+                self.table[rec.id] = entry
             else:
                 if retiring is not None:
                     del self.table[retiring]
@@ -146,7 +167,7 @@ class OrderModel:
                 if staying >= self.outstanding:
                     ovf = True
                 else:
-                    self.table[rec.id] = expected
+                    self.table[rec.id] = entry
         if retiring is not None:
             del self.table[retiring]
         self.retired = rec.rsp_id if (rec.rvalid and not orphan) else None
@@ -179,6 +200,20 @@ class CheckerBankModel:
         self.raw = 0
         self.fault = 0
 
+    def first_record(self, rec, fault, ts):
+        """The first-fault record of this cycle (after the order model's step)."""
+        entry = self.order.rsp_entry if rec.rvalid else None
+        hit = entry is not None
+        exp = hit and entry.expected is not None
+        return FirstFault(valid=1, fault=fault, ts=ts & TIME_MASK, req_id=rec.id & ID_MASK,
+                          rsp_id=rec.rsp_id & ID_MASK, addr=rec.addr & ADDR_MASK,
+                          rsp_valid=1 if rec.rvalid else 0, rsp_hit=1 if hit else 0,
+                          rsp_exp=1 if exp else 0,
+                          rd_addr=entry.addr & ADDR_MASK if hit else 0,
+                          rdata=rec.rdata & DATA_MASK if rec.rvalid else 0,
+                          exp_data=entry.expected & DATA_MASK if exp else 0,
+                          age=entry.age if exp else 0)
+
     def step(self, rec, cfg, ts, clear=False, sticky_clr=0):
         """One E cycle: returns the enabled fault vector; the status is updated to the values
         the bank's flops hold at the start of the next cycle."""
@@ -206,8 +241,7 @@ class CheckerBankModel:
         if clear:
             self.first = FirstFault()
         if fault and not self.first.valid:
-            self.first = FirstFault(1, fault, ts & TS_MASK, rec.id & ID_MASK,
-                                    rec.rsp_id & ID_MASK, rec.addr & ADDR_MASK)
+            self.first = self.first_record(rec, fault, ts)
         self.fault_pin = bool(self.sticky & cfg.fault_en)
         return fault
 
@@ -237,6 +271,24 @@ def _self_test():
     faults = [step(req=1, addr=9) for _ in range(6)]
     assert faults == [0, 0, 1 << GNT_TIMEOUT, 0, 0, 0]
     assert bank.counts[GNT_TIMEOUT] == 1 and bank.first.fault == 1 << ORPHAN_RSP
+    # The stale read: two writes to A, a read after both, the older data returned.
+    bank = CheckerBankModel()
+    bank.step(TapRecord(req=1, gnt=1, we=1, addr=0x40, wdata=0x11), cfg, 5)
+    bank.step(TapRecord(req=1, gnt=1, we=1, addr=0x41, wdata=0x99), cfg, 6)
+    bank.step(TapRecord(req=1, gnt=1, we=1, addr=0x40, wdata=0x22), cfg, 7)
+    bank.step(TapRecord(req=1, gnt=1, we=1, addr=0x42, wdata=0x33), cfg, 8)
+    assert bank.step(TapRecord(req=1, gnt=1, addr=0x40, id=6), cfg, 9) == 0
+    assert bank.order.hit_age == 1
+    assert bank.step(TapRecord(addr=0x77, id=2, rvalid=1, rsp_id=6, rdata=0x11), cfg,
+                     1 << 40) == 1 << RAW_MISMATCH
+    assert bank.first == FirstFault(valid=1, fault=1 << RAW_MISMATCH, ts=1 << 40, req_id=2,
+                                    rsp_id=6, addr=0x77, rsp_valid=1, rsp_hit=1, rsp_exp=1,
+                                    rd_addr=0x40, rdata=0x11, exp_data=0x22, age=1)
+    # An orphan: no hit, no entry fields.
+    bank.step(TapRecord(), cfg, 0, clear=True)
+    bank.step(TapRecord(rvalid=1, rsp_id=6, rdata=0x5), cfg, 3)
+    assert bank.first == FirstFault(valid=1, fault=1 << ORPHAN_RSP, ts=3, rsp_id=6,
+                                    rsp_valid=1, rdata=0x5)
 
 
 _self_test()

@@ -109,94 +109,64 @@ def _stage_slot(cfg, offset):
     return idx, word
 
 
-def cfg_read(cfg, offset):
-    """(mapped, value) of the configuration word at `offset`; reserved bits read 0."""
-    if offset == defs.CFG_CTRL:
-        return True, ((cfg.capture_mode & 0x3) | ((cfg.raw_win_only & 1) << 4)
-                      | ((cfg.fault_en & mask(NUM_FAULTS)) << 8)
-                      | ((cfg.stage_count & 0xF) << 16))
-    if offset == defs.CFG_PRE_COUNT:
-        return True, cfg.pre_count & 0xFFFF
-    if offset == defs.CFG_GNT_LIMIT:
-        return True, cfg.gnt_limit & 0xFFFF
-    if offset == defs.CFG_WIN_LO:
-        return True, cfg.win_lo & mask(ADDR_W)
-    if offset == defs.CFG_WIN_HI:
-        return True, cfg.win_hi & mask(ADDR_W)
+# Each mapped word of a region: its register name in the map and (field, cfg_t member) pairs.
+TOP_WORDS = {
+    defs.CFG_CTRL: ("CFG_CTRL", (("CAPTURE_MODE", "capture_mode"),
+                                 ("RAW_WIN_ONLY", "raw_win_only"), ("FAULT_EN", "fault_en"),
+                                 ("STAGE_COUNT", "stage_count"))),
+    defs.CFG_PRE_COUNT: ("CFG_PRE_COUNT", (("VALUE", "pre_count"),)),
+    defs.CFG_GNT_LIMIT: ("CFG_GNT_LIMIT", (("VALUE", "gnt_limit"),)),
+    defs.CFG_WIN_LO: ("CFG_WIN_LO", (("VALUE", "win_lo"),)),
+    defs.CFG_WIN_HI: ("CFG_WIN_HI", (("VALUE", "win_hi"),)),
+}
+STAGE_WORDS = {
+    defs.STG_CTRL: ("STG_CTRL", (("CTRL_MASK", "ctrl_mask"), ("CTRL_VALUE", "ctrl_value"),
+                                 ("FAULT_MASK", "fault_mask"), ("RSP_SEL", "rsp_sel"),
+                                 ("INVERT", "invert"), ("CONSECUTIVE", "consecutive"))),
+    defs.STG_REPEAT: ("STG_REPEAT", (("VALUE", "repeat_count"),)),
+    defs.STG_TIMEOUT: ("STG_TIMEOUT", (("VALUE", "timeout"),)),
+    defs.STG_ADDR_MASK: ("STG_ADDR_MASK", (("VALUE", "addr_mask"),)),
+    defs.STG_ADDR_VALUE: ("STG_ADDR_VALUE", (("VALUE", "addr_value"),)),
+    defs.STG_DATA_MASK: ("STG_DATA_MASK", (("VALUE", "data_mask"),)),
+    defs.STG_DATA_VALUE: ("STG_DATA_VALUE", (("VALUE", "data_value"),)),
+    defs.STG_ID: ("STG_ID", (("ID_MASK", "id_mask"), ("ID_VALUE", "id_value"))),
+}
+
+
+def _word_of(cfg, offset):
+    """(object holding the members, register name, fields) of a mapped offset, else None."""
+    if offset in TOP_WORDS:
+        register, members = TOP_WORDS[offset]
+        return cfg, register, members
     slot = _stage_slot(cfg, offset)
     if slot is None:
-        return False, 0
+        return None
     idx, word = slot
-    stg = cfg.stages[idx]
-    if word == defs.STG_CTRL:
-        value = ((stg.ctrl_mask & mask(NUM_CTRL)) | ((stg.ctrl_value & mask(NUM_CTRL)) << 8)
-                 | ((stg.fault_mask & mask(NUM_FAULTS)) << 16) | ((stg.rsp_sel & 1) << 24)
-                 | ((stg.invert & 1) << 25) | ((stg.consecutive & 1) << 26))
-    elif word == defs.STG_REPEAT:
-        value = stg.repeat_count & mask(CNT_W)
-    elif word == defs.STG_TIMEOUT:
-        value = stg.timeout & mask(CNT_W)
-    elif word == defs.STG_ADDR_MASK:
-        value = stg.addr_mask & mask(ADDR_W)
-    elif word == defs.STG_ADDR_VALUE:
-        value = stg.addr_value & mask(ADDR_W)
-    elif word == defs.STG_DATA_MASK:
-        value = stg.data_mask & mask(DATA_W)
-    elif word == defs.STG_DATA_VALUE:
-        value = stg.data_value & mask(DATA_W)
-    else:  # STG_ID
-        value = (stg.id_mask & mask(ID_W)) | ((stg.id_value & mask(ID_W)) << 8)
+    register, members = STAGE_WORDS[word]
+    return cfg.stages[idx], register, members
+
+
+def cfg_read(cfg, offset):
+    """(mapped, value) of the configuration word at `offset`; reserved bits read 0."""
+    slot = _word_of(cfg, offset)
+    if slot is None:
+        return False, 0
+    obj, register, members = slot
+    value = 0
+    for field, member in members:
+        value |= defs.field_put(register, field, getattr(obj, member))
     return True, value
 
 
 def cfg_write(cfg, offset, value):
     """(mapped, new_cfg): `cfg` with the word at `offset` written; reserved bits ignored."""
     new = cfg.copy()
-    if offset == defs.CFG_CTRL:
-        new.capture_mode = value & 0x3
-        new.raw_win_only = (value >> 4) & 1
-        new.fault_en = (value >> 8) & mask(NUM_FAULTS)
-        new.stage_count = (value >> 16) & 0xF
-        return True, new
-    if offset == defs.CFG_PRE_COUNT:
-        new.pre_count = value & 0xFFFF
-        return True, new
-    if offset == defs.CFG_GNT_LIMIT:
-        new.gnt_limit = value & 0xFFFF
-        return True, new
-    if offset == defs.CFG_WIN_LO:
-        new.win_lo = value & mask(ADDR_W)
-        return True, new
-    if offset == defs.CFG_WIN_HI:
-        new.win_hi = value & mask(ADDR_W)
-        return True, new
-    slot = _stage_slot(cfg, offset)
+    slot = _word_of(new, offset)
     if slot is None:
         return False, cfg
-    idx, word = slot
-    stg = new.stages[idx]
-    if word == defs.STG_CTRL:
-        stg.ctrl_mask = value & mask(NUM_CTRL)
-        stg.ctrl_value = (value >> 8) & mask(NUM_CTRL)
-        stg.fault_mask = (value >> 16) & mask(NUM_FAULTS)
-        stg.rsp_sel = (value >> 24) & 1
-        stg.invert = (value >> 25) & 1
-        stg.consecutive = (value >> 26) & 1
-    elif word == defs.STG_REPEAT:
-        stg.repeat_count = value & mask(CNT_W)
-    elif word == defs.STG_TIMEOUT:
-        stg.timeout = value & mask(CNT_W)
-    elif word == defs.STG_ADDR_MASK:
-        stg.addr_mask = value & mask(ADDR_W)
-    elif word == defs.STG_ADDR_VALUE:
-        stg.addr_value = value & mask(ADDR_W)
-    elif word == defs.STG_DATA_MASK:
-        stg.data_mask = value & mask(DATA_W)
-    elif word == defs.STG_DATA_VALUE:
-        stg.data_value = value & mask(DATA_W)
-    else:  # STG_ID
-        stg.id_mask = value & mask(ID_W)
-        stg.id_value = (value >> 8) & mask(ID_W)
+    obj, register, members = slot
+    for field, member in members:
+        setattr(obj, member, defs.field_get(value, register, field))
     return True, new
 
 

@@ -137,15 +137,27 @@ REG_TRIG_TS = 0x027
 REG_COMMIT_STATUS = 0x028
 REG_COMMIT_COUNT = 0x029
 
+REG_TIMESTAMP_HI = 0x02A
+REG_TIME_LOAD_LO = 0x02B
+REG_TIME_LOAD_HI = 0x02C
+REG_TRIG_TS_HI = 0x02D
+
 REG_FAULT_STICKY = 0x030
 REG_FF_INFO = 0x031
 REG_FF_TS = 0x032
 REG_FF_ID = 0x033
 REG_FF_ADDR = 0x034
+REG_FF_TS_HI = 0x035
+REG_FF_RSP_INFO = 0x036
+REG_FF_RD_ADDR = 0x037
 REG_FAULT_COUNT0 = 0x038
+REG_FF_RDATA = 0x03E
+REG_FF_EXP_DATA = 0x03F
 
 REG_SERR_INFO = 0x040
 REG_SERR_ADDR = 0x041
+REG_SERR_TS = 0x042
+REG_SERR_TS_HI = 0x043
 
 REG_CFG_STAGED_BASE = 0x100
 REG_CFG_ACTIVE_BASE = 0x200
@@ -169,6 +181,107 @@ STG_DATA_MASK = 0x5
 STG_DATA_VALUE = 0x6
 STG_ID = 0x7
 STG_WORDS = 8
+
+
+# ------------------------------------------------------------------------------------------------
+# Register fields by name: <REGISTER>_<FIELD>_LSB and _W, the positions of the register map's
+# tables (doc/registers.rst), named as the package names them (the register without REG_, a
+# register of one field calls it VALUE). The model's register functions read and merge through
+# these; the top bench compares them with the package's constants.
+# ------------------------------------------------------------------------------------------------
+REG_FIELDS = {
+    # Identification and parameters
+    "MAGIC": {"VALUE": (0, 32)},
+    "VERSION": {"VALUE": (0, 32)},
+    "PARAM_WIDTHS": {"ADDR_W": (0, 8), "DATA_W": (8, 8), "ID_W": (16, 8), "CNT_W": (24, 8)},
+    "PARAM_COUNTS": {"OUTSTANDING": (0, 8), "WR_TRACK": (8, 8), "TRIG_STAGES": (16, 8),
+                     "RECORD_WORDS": (24, 8)},
+    "PARAM_DEPTH": {"VALUE": (0, 32)},
+    "PARAM_GNT": {"MAX_GNT_LAT": (0, 16), "AUTO_ARM": (16, 1), "TS_W": (24, 8)},
+    "PARAM_TRACE_BASE": {"VALUE": (0, 32)},
+    # Commands and interrupts
+    "COMMAND": {"VALUE": (0, 4)},
+    "IRQ_ENABLE": {"VALUE": (0, NUM_IRQ)},
+    "IRQ_PENDING": {"VALUE": (0, NUM_IRQ)},
+    # Status
+    "CAPTURE": {"STATE": (0, 2), "STAGE": (8, 4), "TRIGGERED": (16, 1)},
+    "TRACE_VALID": {"VALUE": (0, POS_W)},
+    "TRACE_OLDEST": {"VALUE": (0, POS_W)},
+    "TRACE_TRIG": {"INDEX": (0, POS_W), "PLACED": (31, 1)},
+    "TRACE_WPTR": {"VALUE": (0, POS_W)},
+    "TIMESTAMP": {"VALUE": (0, 32)},
+    "TRIG_COUNT": {"VALUE": (0, EVT_W)},
+    "TRIG_TS": {"VALUE": (0, 32)},
+    "COMMIT_STATUS": {"STATE": (0, 3), "REASON": (8, 4), "REJECT_ERR": (16, 1)},
+    "COMMIT_COUNT": {"VALUE": (0, EVT_W)},
+    "TIMESTAMP_HI": {"VALUE": (0, 32)},
+    "TIME_LOAD_LO": {"VALUE": (0, 32)},
+    "TIME_LOAD_HI": {"VALUE": (0, 32)},
+    "TRIG_TS_HI": {"VALUE": (0, 32)},
+    "FAULT_STICKY": {"VALUE": (0, NUM_FAULTS)},
+    "FF_INFO": {"FAULT": (0, NUM_FAULTS), "VALID": (31, 1)},
+    "FF_TS": {"VALUE": (0, 32)},
+    "FF_ID": {"REQ_ID": (0, 8), "RSP_ID": (8, 8)},
+    "FF_ADDR": {"VALUE": (0, ADDR_W)},
+    "FF_TS_HI": {"VALUE": (0, 32)},
+    "FF_RSP_INFO": {"VALID": (0, 1), "HIT": (1, 1), "EXP": (2, 1), "AGE": (8, 8)},
+    "FF_RD_ADDR": {"VALUE": (0, ADDR_W)},
+    "FAULT_COUNT": {"VALUE": (0, EVT_W)},
+    "FF_RDATA": {"VALUE": (0, DATA_W)},
+    "FF_EXP_DATA": {"VALUE": (0, DATA_W)},
+    "SERR_INFO": {"CAUSE": (0, 3), "COUNT": (16, EVT_W)},
+    "SERR_ADDR": {"VALUE": (0, ADDR_W)},
+    "SERR_TS": {"VALUE": (0, 32)},
+    "SERR_TS_HI": {"VALUE": (0, 32)},
+    # Configuration region
+    "CFG_CTRL": {"CAPTURE_MODE": (0, 2), "RAW_WIN_ONLY": (4, 1), "FAULT_EN": (8, NUM_FAULTS),
+                 "STAGE_COUNT": (16, 4)},
+    "CFG_PRE_COUNT": {"VALUE": (0, 16)},
+    "CFG_GNT_LIMIT": {"VALUE": (0, 16)},
+    "CFG_WIN_LO": {"VALUE": (0, ADDR_W)},
+    "CFG_WIN_HI": {"VALUE": (0, ADDR_W)},
+    # Stage block
+    "STG_CTRL": {"CTRL_MASK": (0, NUM_CTRL), "CTRL_VALUE": (8, NUM_CTRL),
+                 "FAULT_MASK": (16, NUM_FAULTS), "RSP_SEL": (24, 1), "INVERT": (25, 1),
+                 "CONSECUTIVE": (26, 1)},
+    "STG_REPEAT": {"VALUE": (0, CNT_W)},
+    "STG_TIMEOUT": {"VALUE": (0, CNT_W)},
+    "STG_ADDR_MASK": {"VALUE": (0, ADDR_W)},
+    "STG_ADDR_VALUE": {"VALUE": (0, ADDR_W)},
+    "STG_DATA_MASK": {"VALUE": (0, DATA_W)},
+    "STG_DATA_VALUE": {"VALUE": (0, DATA_W)},
+    "STG_ID": {"ID_MASK": (0, ID_W), "ID_VALUE": (8, ID_W)},
+}
+for _reg, _fields in REG_FIELDS.items():
+    for _field, (_lsb, _width) in _fields.items():
+        globals()[f"{_reg}_{_field}_LSB"] = _lsb
+        globals()[f"{_reg}_{_field}_W"] = _width
+
+
+def field_get(word, register, field):
+    """Field `field` of register `register` in `word`."""
+    lsb, width = REG_FIELDS[register][field]
+    return (word >> lsb) & ((1 << width) - 1)
+
+
+def field_put(register, field, value):
+    """`value` placed in field `field` of register `register` (other bits 0)."""
+    lsb, width = REG_FIELDS[register][field]
+    return (int(value) & ((1 << width) - 1)) << lsb
+
+
+def fields_put(register, **values):
+    """A register word from field values by name."""
+    word = 0
+    for field, value in values.items():
+        word |= field_put(register, field, value)
+    return word
+
+
+# The 64-bit time base (doc/timebase.rst).
+TIME_W = 64
+TIME_MASK = (1 << TIME_W) - 1
+WORD_MASK = (1 << REG_W) - 1
 
 
 def trace_base(trace_depth=TRACE_DEPTH, record_words=RECORD_WORDS):
@@ -341,6 +454,11 @@ def _self_test():
     assert record_words(pack_record(TraceRecord(req=1, ts=TS_MASK))) == \
         [1, 0, 0, 0xFFFFFFF0]
     assert trace_base(1024) == 0x1000 and trace_base(2048) == 0x2000 and trace_base(16) == 0x1000
+    assert (STG_CTRL_FAULT_MASK_LSB, STG_CTRL_FAULT_MASK_W) == (16, 6)
+    assert (FF_RSP_INFO_AGE_LSB, FF_RSP_INFO_AGE_W) == (8, 8)
+    assert fields_put("CFG_CTRL", FAULT_EN=0x3F, STAGE_COUNT=1) == 0x13F00
+    assert field_get(0x8000_0015, "FF_INFO", "VALID") == 1
+    assert field_get(0x8000_0015, "FF_INFO", "FAULT") == 0x15
 
 
 _self_test()

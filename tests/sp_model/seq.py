@@ -1,7 +1,7 @@
 """Trigger sequencer reference model: stage comparators and the per-cycle state update."""
 
 from .defs import (CNT_W, CTRL_GNT, CTRL_HANDSHAKE, CTRL_REQ, CTRL_RVALID, CTRL_TRIG_IN,
-                   CTRL_WE, CTRL_WIN, EVT_MAX, FAULT_ALL, TRIG_STAGES, TS_MASK, mask)
+                   CTRL_WE, CTRL_WIN, EVT_MAX, FAULT_ALL, TIME_MASK, TRIG_STAGES, mask)
 
 CNT_MASK = mask(CNT_W)
 
@@ -117,5 +117,5 @@ class SeqModel:
             self.trig_count = 0
         if fire:
             self.trig_count = min(self.trig_count + 1, EVT_MAX)
-            self.trig_ts = ts & TS_MASK
+            self.trig_ts = ts & TIME_MASK
         return fire, self.idle

@@ -17,18 +17,21 @@ from .defs import (CMD_ARM, CMD_CANCEL, CMD_CLEAR, CMD_COMMIT, CMD_DISARM, CMD_S
                    SERR_WR_UNMAPPED, mask)
 
 IRQ_MASK = mask(NUM_IRQ)
-FAULT_MASK = mask(NUM_FAULTS)
 VALID_COMMANDS = (CMD_ARM, CMD_DISARM, CMD_COMMIT, CMD_CANCEL, CMD_SW_TRIGGER, CMD_CLEAR)
 
 # Read-only registers outside the configuration regions and the trace window.
 RO_REGISTERS = (list(range(defs.REG_MAGIC, defs.REG_PARAM_TRACE_BASE + 1))
-                + list(range(defs.REG_CAPTURE, defs.REG_COMMIT_COUNT + 1))
-                + list(range(defs.REG_FF_INFO, defs.REG_FF_ADDR + 1))
-                + list(range(defs.REG_FAULT_COUNT0, defs.REG_FAULT_COUNT0 + NUM_FAULTS))
-                + [defs.REG_SERR_INFO, defs.REG_SERR_ADDR])
+                + list(range(defs.REG_CAPTURE, defs.REG_TIMESTAMP_HI + 1))
+                + [defs.REG_TRIG_TS_HI]
+                + list(range(defs.REG_FF_INFO, defs.REG_FF_EXP_DATA + 1))
+                + list(range(defs.REG_SERR_INFO, defs.REG_SERR_TS_HI + 1)))
 # Written registers that are not read-only.
 WRITABLE_REGISTERS = (defs.REG_COMMAND, defs.REG_IRQ_ENABLE, defs.REG_IRQ_PENDING,
-                      defs.REG_FAULT_STICKY)
+                      defs.REG_FAULT_STICKY, defs.REG_TIME_LOAD_LO, defs.REG_TIME_LOAD_HI)
+# 64-bit values read as two words: low-word register -> its high-word register.
+HIGH_OF_LOW = {defs.REG_TIMESTAMP: defs.REG_TIMESTAMP_HI, defs.REG_TRIG_TS: defs.REG_TRIG_TS_HI,
+               defs.REG_FF_TS: defs.REG_FF_TS_HI, defs.REG_SERR_TS: defs.REG_SERR_TS_HI}
+WORD = defs.WORD_MASK
 
 
 @dataclass
@@ -66,6 +69,12 @@ class SlaveActions:
     response: SlaveResponse = None      # a read decoded this cycle
     trace_read: bool = False
     trace_index: int = 0
+    time: int = 0                       # the time base in this S1 cycle
+    latch: tuple = None                 # (high-word register, value) of a low-word read
+    load_lo_we: bool = False            # REG_TIME_LOAD_LO written
+    load_lo: int = 0
+    time_load: bool = False             # REG_TIME_LOAD_HI written: load the time base
+    time_value: int = 0
     kind: str = ""                      # cover: what was decoded
     extra: dict = field(default_factory=dict)
 
@@ -107,6 +116,10 @@ class SlaveModel:
         self.serr_cause = SERR_NONE
         self.serr_addr = 0
         self.serr_count = 0
+        self.serr_ts = 0
+        self.time_load_lo = 0
+        # High-word latches of the 64-bit values, by high-word register (reset 0, not CLEAR).
+        self.latches = {high: 0 for high in HIGH_OF_LOW.values()}
 
     def release(self):
         """The first edge with rst_ni high: the grant flop rises."""
@@ -118,16 +131,17 @@ class SlaveModel:
         if addr == defs.REG_VERSION:
             return defs.SP_VERSION
         if addr == defs.REG_PARAM_WIDTHS:
-            return (self.addr_w & 0xFF) | ((self.data_w & 0xFF) << 8) | \
-                ((self.id_w & 0xFF) << 16) | ((self.cnt_w & 0xFF) << 24)
+            return defs.fields_put("PARAM_WIDTHS", ADDR_W=self.addr_w, DATA_W=self.data_w,
+                                   ID_W=self.id_w, CNT_W=self.cnt_w)
         if addr == defs.REG_PARAM_COUNTS:
-            return (self.outstanding & 0xFF) | ((self.wr_track & 0xFF) << 8) | \
-                ((self.trig_stages & 0xFF) << 16) | ((self.record_words & 0xFF) << 24)
+            return defs.fields_put("PARAM_COUNTS", OUTSTANDING=self.outstanding,
+                                   WR_TRACK=self.wr_track, TRIG_STAGES=self.trig_stages,
+                                   RECORD_WORDS=self.record_words)
         if addr == defs.REG_PARAM_DEPTH:
             return self.trace_depth
         if addr == defs.REG_PARAM_GNT:
-            return (self.max_gnt_lat & 0xFFFF) | (self.auto_arm << 16) | \
-                ((self.ts_w & 0xFF) << 24)
+            return defs.fields_put("PARAM_GNT", MAX_GNT_LAT=self.max_gnt_lat,
+                                   AUTO_ARM=self.auto_arm, TS_W=self.ts_w)
         if addr == defs.REG_PARAM_TRACE_BASE:
             return self.trace_base
         raise KeyError(addr)
@@ -141,7 +155,9 @@ class SlaveModel:
             return "ro"
         if addr == defs.REG_COMMAND:
             return "wo"
-        if addr == defs.REG_IRQ_ENABLE:
+        if addr == defs.REG_TIME_LOAD_HI:
+            return "time_load"
+        if addr in (defs.REG_IRQ_ENABLE, defs.REG_TIME_LOAD_LO):
             return "rw"
         if addr in (defs.REG_IRQ_PENDING, defs.REG_FAULT_STICKY):
             return "w1c"
@@ -159,53 +175,65 @@ class SlaveModel:
         """(mapped, value) of a register read in S1 (not the trace window)."""
         if defs.REG_MAGIC <= addr <= defs.REG_PARAM_TRACE_BASE:
             return True, self.param_value(addr)
-        if addr == defs.REG_COMMAND:
+        if addr in (defs.REG_COMMAND, defs.REG_TIME_LOAD_HI):
             return True, 0
         if addr == defs.REG_IRQ_ENABLE:
-            return True, self.irq_enable
+            return True, defs.fields_put("IRQ_ENABLE", VALUE=self.irq_enable)
         if addr == defs.REG_IRQ_PENDING:
-            return True, self.irq_pending
+            return True, defs.fields_put("IRQ_PENDING", VALUE=self.irq_pending)
+        if addr == defs.REG_TIME_LOAD_LO:
+            return True, self.time_load_lo
+        if addr in self.latches:
+            return True, self.latches[addr]
+        full = self.full_value(addr, top)
+        if full is not None:
+            return True, full & WORD
         trace = top.trace
         seq = top.seq
         shadow = top.shadow
         bank = top.bank
+        put = defs.fields_put
         if addr == defs.REG_CAPTURE:
-            return True, (trace.state & 3) | ((seq.stage & 0xF) << 8) | \
-                ((1 if trace.triggered else 0) << 16)
+            return True, put("CAPTURE", STATE=trace.state, STAGE=seq.stage,
+                             TRIGGERED=1 if trace.triggered else 0)
         if addr == defs.REG_TRACE_VALID:
             return True, trace.valid_count
         if addr == defs.REG_TRACE_OLDEST:
             return True, trace.oldest
         if addr == defs.REG_TRACE_TRIG:
-            return True, (trace.trig_index & 0xFFFF) | ((1 if trace.triggered else 0) << 31)
+            return True, put("TRACE_TRIG", INDEX=trace.trig_index,
+                             PLACED=1 if trace.triggered else 0)
         if addr == defs.REG_TRACE_WPTR:
             return True, trace.wptr
-        if addr == defs.REG_TIMESTAMP:
-            return True, trace.ts & mask(self.ts_w)
         if addr == defs.REG_TRIG_COUNT:
             return True, seq.trig_count
-        if addr == defs.REG_TRIG_TS:
-            return True, seq.trig_ts
         if addr == defs.REG_COMMIT_STATUS:
-            return True, (shadow.state & 7) | ((shadow.reason & 0xF) << 8) | \
-                ((1 if shadow.reject_err else 0) << 16)
+            return True, put("COMMIT_STATUS", STATE=shadow.state, REASON=shadow.reason,
+                             REJECT_ERR=1 if shadow.reject_err else 0)
         if addr == defs.REG_COMMIT_COUNT:
             return True, shadow.land_count
         if addr == defs.REG_FAULT_STICKY:
-            return True, bank.sticky & FAULT_MASK
+            return True, put("FAULT_STICKY", VALUE=bank.sticky)
         first = bank.first
         if addr == defs.REG_FF_INFO:
-            return True, (first.fault & FAULT_MASK) | ((1 if first.valid else 0) << 31)
-        if addr == defs.REG_FF_TS:
-            return True, first.ts
+            return True, put("FF_INFO", FAULT=first.fault, VALID=1 if first.valid else 0)
         if addr == defs.REG_FF_ID:
-            return True, (first.req_id & 0xFF) | ((first.rsp_id & 0xFF) << 8)
+            return True, put("FF_ID", REQ_ID=first.req_id, RSP_ID=first.rsp_id)
         if addr == defs.REG_FF_ADDR:
             return True, first.addr
+        if addr == defs.REG_FF_RSP_INFO:
+            return True, put("FF_RSP_INFO", VALID=first.rsp_valid, HIT=first.rsp_hit,
+                             EXP=first.rsp_exp, AGE=first.age)
+        if addr == defs.REG_FF_RD_ADDR:
+            return True, first.rd_addr
+        if addr == defs.REG_FF_RDATA:
+            return True, first.rdata & WORD
+        if addr == defs.REG_FF_EXP_DATA:
+            return True, first.exp_data & WORD
         if defs.REG_FAULT_COUNT0 <= addr < defs.REG_FAULT_COUNT0 + NUM_FAULTS:
             return True, bank.counts[addr - defs.REG_FAULT_COUNT0]
         if addr == defs.REG_SERR_INFO:
-            return True, (self.serr_cause & 7) | ((self.serr_count & 0xFFFF) << 16)
+            return True, put("SERR_INFO", CAUSE=self.serr_cause, COUNT=self.serr_count)
         if addr == defs.REG_SERR_ADDR:
             return True, self.serr_addr
         base = addr & ~(defs.REG_CFG_REGION_WORDS - 1)
@@ -215,11 +243,24 @@ class SlaveModel:
             return cfg_read(shadow.active, addr - base)
         return False, 0
 
+    def full_value(self, addr, top):
+        """The 64-bit value behind a low-word register, as it stands in this S1 cycle."""
+        if addr == defs.REG_TIMESTAMP:
+            return top.timebase.time
+        if addr == defs.REG_TRIG_TS:
+            return top.seq.trig_ts
+        if addr == defs.REG_FF_TS:
+            return top.bank.first.ts
+        if addr == defs.REG_SERR_TS:
+            return self.serr_ts
+        return None
+
     # ------------------------------------------------------------------------------ S1
     def decode(self, top):
         """S1 of this cycle: decode the request accepted last cycle against the state at the
         start of this cycle. Staged writes go to the shadow here (before its step)."""
         act = SlaveActions()
+        act.time = top.timebase.time
         req = self.s1
         if req is None:
             return act
@@ -246,6 +287,9 @@ class SlaveModel:
                 mapped, value = self.register_value(addr, top)
                 if mapped:
                     rsp.rdata = value & mask(self.data_w)
+                    if addr in HIGH_OF_LOW:
+                        act.latch = (HIGH_OF_LOW[addr],
+                                     (self.full_value(addr, top) >> defs.REG_W) & WORD)
                 else:
                     act.error = SERR_RD_UNMAPPED
             if act.error != SERR_NONE:
@@ -259,7 +303,7 @@ class SlaveModel:
         kind = self.classify(addr, top.shadow.staged)
         act.kind = "write_" + kind
         if kind == "wo":
-            code = value & 0xF
+            code = defs.field_get(value, "COMMAND", "VALUE")
             if code not in VALID_COMMANDS:
                 act.error = SERR_WR_BAD_COMMAND
             else:
@@ -270,14 +314,20 @@ class SlaveModel:
                 act.sw_trig = code == CMD_SW_TRIGGER
                 act.clear = code == CMD_CLEAR
                 act.kind = "cmd_%d" % code
+        elif kind == "time_load":
+            act.time_load = True
+            act.time_value = (value << defs.REG_W) | self.time_load_lo
+        elif kind == "rw" and addr == defs.REG_TIME_LOAD_LO:
+            act.load_lo_we = True
+            act.load_lo = value
         elif kind == "rw":
             act.irq_enable_we = True
-            act.irq_enable = value & IRQ_MASK
+            act.irq_enable = defs.field_get(value, "IRQ_ENABLE", "VALUE")
         elif kind == "w1c":
             if addr == defs.REG_IRQ_PENDING:
-                act.irq_pending_clr = value & IRQ_MASK
+                act.irq_pending_clr = defs.field_get(value, "IRQ_PENDING", "VALUE")
             else:
-                act.sticky_clr = value & FAULT_MASK
+                act.sticky_clr = defs.field_get(value, "FAULT_STICKY", "VALUE")
         elif kind == "staged":
             if not top.shadow.stage_write(addr - defs.REG_CFG_STAGED_BASE, value):
                 act.error = SERR_WR_STAGED_LOCKED
@@ -299,16 +349,22 @@ class SlaveModel:
             self.serr_cause = SERR_NONE
             self.serr_addr = 0
             self.serr_count = 0
+            self.serr_ts = 0
         if act.error != SERR_NONE:
             if self.serr_cause == SERR_NONE:
                 self.serr_cause = act.error
                 self.serr_addr = act.error_addr
+                self.serr_ts = act.time
             self.serr_count = min(self.serr_count + 1, EVT_MAX)
             events |= 1 << IRQ_SLAVE_ERROR
         self.irq_pending = (self.irq_pending & ~act.irq_pending_clr & IRQ_MASK) | \
             (events & IRQ_MASK)
         if act.irq_enable_we:
             self.irq_enable = act.irq_enable
+        if act.load_lo_we:
+            self.time_load_lo = act.load_lo & WORD
+        if act.latch is not None:
+            self.latches[act.latch[0]] = act.latch[1]
         self.irq_pin = 1 if (self.irq_pending & self.irq_enable) else 0
         # Read pipeline: S1 -> S2 -> S3 -> response flops.
         self.out = self.s3 if self.s3 is not None else SlaveResponse()
@@ -318,7 +374,7 @@ class SlaveModel:
         self.gnt = 1
 
 
-    def skip_errors(self, cycles, cause, addr):
+    def skip_errors(self, cycles, cause, addr, time=0):
         """`cycles` cycles whose S1 stage decodes the same erroneous posted write, with no read
         in the pipeline: each logs the error (first cause and address kept, count saturating)
         and raises SLAVE_ERROR; nothing else of the slave changes."""
@@ -329,6 +385,7 @@ class SlaveModel:
         if self.serr_cause == SERR_NONE:
             self.serr_cause = cause
             self.serr_addr = addr
+            self.serr_ts = time
         self.serr_count = min(self.serr_count + cycles, EVT_MAX)
         self.irq_pending |= 1 << IRQ_SLAVE_ERROR
         self.irq_pin = 1 if (self.irq_pending & self.irq_enable) else 0

@@ -13,6 +13,7 @@ from .seq import SeqModel
 from .shadow import ShadowModel
 from .slave import SlaveModel, SlaveRequest, SlaveResponse, irq_events
 from .tap import TapModel
+from .timebase import TimeBaseModel
 from .trace import TraceModel
 
 
@@ -59,6 +60,7 @@ class SurveyProbeModel:
         self.trig_stages = trig_stages
         self.max_gnt_lat = max_gnt_lat
         self.auto_arm = auto_arm
+        self.timebase = TimeBaseModel()
         self.tap = TapModel()
         self.bank = CheckerBankModel(outstanding, wr_track, max_gnt_lat)
         self.seq = SeqModel(trig_stages)
@@ -71,6 +73,7 @@ class SurveyProbeModel:
 
     def reset(self):
         """rst_ni low: every control flop to its reset value; outputs low."""
+        self.timebase.reset()
         self.tap.reset()
         self.bank.reset()
         self.seq.reset()
@@ -103,16 +106,16 @@ class SurveyProbeModel:
         log = CycleLog()
         act = self.slave.decode(self)
         cfg = self.shadow.active
-        log.ts = self.trace.ts
+        time = self.timebase.time
+        log.ts = time
         eval_ = self.trace.eval_(act.arm, act.disarm)
         rec = self.tap.step(self.port_prev, cfg)
-        fault = self.bank.step(rec, cfg, self.trace.ts, act.clear, act.sticky_clr)
+        fault = self.bank.step(rec, cfg, time, act.clear, act.sticky_clr)
         stage = self.seq.stage
         log.idle_before = self.seq.idle
         fire, idle_next = self.seq.step(rec, fault, cfg, eval_, act.sw_trig, act.arm,
-                                        act.clear, self.trace.ts,
-                                        cfg_id=self.shadow.active_id)
-        written = self.trace.step(rec, fault, fire, stage, cfg, act.arm, act.disarm)
+                                        act.clear, time, cfg_id=self.shadow.active_id)
+        written = self.trace.step(rec, fault, fire, stage, cfg, act.arm, act.disarm, ts=time)
         done = self.trace.done_event
         landed, rejected = self.shadow.step(act.commit, act.cancel, act.clear, idle_next)
         accepted = None
@@ -120,6 +123,7 @@ class SurveyProbeModel:
             accepted = SlaveRequest(we=slv_req[1], addr=slv_req[2], wdata=slv_req[3],
                                     id=slv_req[4])
         self.slave.finish(act, irq_events(fault, fire, done, landed, rejected), accepted)
+        self.timebase.step(act.time_load, act.time_value)
         self.trig_pin = 1 if fire else 0
         self.port_prev = port
         log.eval_ = eval_
@@ -141,9 +145,10 @@ class SurveyProbeModel:
         request, grant, response or trig_i), capture stopped (IDLE or DONE), the sequencer
         idle, no commit pending, and on the slave the same posted write every cycle, one
         that is only an error (unmapped, read-only or a bad command code). By the
-        specification only the timestamp, the slave error log and the SLAVE_ERROR cause
-        change in such cycles. The first two and the last two cycles are stepped in full, and
-        a block that is not quiet after the first two raises. Returns the logs of the four."""
+        specification only the time base, the slave error log and the SLAVE_ERROR cause
+        change in such cycles. The first two and the last two cycles are stepped in full,
+        and a block that is not quiet after the first two raises. Returns the logs of the
+        four."""
         if cycles < 4:
             raise ValueError("skip_quiet needs at least 4 cycles")
         if port.req or port.gnt or port.rvalid or port.trig_in:
@@ -157,7 +162,8 @@ class SurveyProbeModel:
         if not quiet:
             raise ValueError("skip_quiet: the block is not quiet: " + repr(last))
         middle = cycles - 4
-        self.slave.skip_errors(middle, last.slave_error, slv_req[2] & defs.mask(defs.ADDR_W))
-        self.trace.ts = (self.trace.ts + middle) & defs.TS_MASK
+        self.slave.skip_errors(middle, last.slave_error, slv_req[2] & defs.mask(defs.ADDR_W),
+                               self.timebase.time)
+        self.timebase.time = (self.timebase.time + middle) & defs.TIME_MASK
         logs += [self.step(port, slv_req), self.step(port, slv_req)]
         return logs

@@ -1,7 +1,8 @@
-"""Trace-buffer model: capture states, pre-trigger window, ring positions, timestamp."""
+"""Trace-buffer model: capture states, pre-trigger window, ring positions. The time of each E
+cycle comes from the block's time base (ts_i); a record keeps its low TS_W bits."""
 
 from .defs import (CAP_DONE, CAP_IDLE, CAP_POST, CAP_PRE, CAPMODE_ACTIVE, CAPMODE_ALL,
-                   CAPMODE_WINDOW, TS_MASK, pack_record, record_from_tap)
+                   CAPMODE_WINDOW, pack_record, record_from_tap)
 
 
 def qualifies(mode, rec, fault):
@@ -28,9 +29,8 @@ class TraceModel:
 
     # ---------------------------------------------------------------- control
     def reset(self):
-        """Reset: state, pointers, counts, timestamp. The ring's contents are kept."""
+        """Reset: state, pointers, counts. The ring's contents are kept."""
         self.state = CAP_PRE if self.auto_arm else CAP_IDLE
-        self.ts = 0
         self._clear_pointers()
         self.done_event = False
         self.last_written = None
@@ -72,11 +72,11 @@ class TraceModel:
 
     def status(self):
         return dict(state=self.state, valid_count=self.valid_count, oldest=self.oldest,
-                    wptr=self.wptr, trig_index=self.trig_index, triggered=self.triggered,
-                    ts=self.ts)
+                    wptr=self.wptr, trig_index=self.trig_index, triggered=self.triggered)
 
     # ---------------------------------------------------------------- one E cycle
-    def step(self, rec, fault, fire, stage, cfg, arm=False, disarm=False):
+    def step(self, rec, fault, fire, stage, cfg, arm=False, disarm=False, ts=0):
+        """One E cycle whose time (the 64-bit time base, ts_i) is `ts`."""
         self.done_event = False
         self.last_written = None
         self.first_fire = False
@@ -90,7 +90,7 @@ class TraceModel:
                 self.done_event = True
         elif self.state in (CAP_PRE, CAP_POST):
             if fire or qualifies(cfg.capture_mode, rec, fault):
-                written = record_from_tap(rec, fault, fire, stage, self.ts)
+                written = record_from_tap(rec, fault, fire, stage, ts)
                 pos = self.wptr
                 self.ring[pos] = pack_record(written)
                 self.wptr = (pos + 1) % self.depth
@@ -119,5 +119,4 @@ class TraceModel:
                         self.state = CAP_DONE
                         self.done_event = True
         self.last_written = written
-        self.ts = (self.ts + 1) & TS_MASK
         return written

@@ -25,11 +25,16 @@ RESET_IDENT = {
     defs.REG_PARAM_GNT: 64 | (1 << 16) | (28 << 24),
     defs.REG_PARAM_TRACE_BASE: 0x1000,
 }
-RESET_ZERO = [defs.REG_COMMAND, defs.REG_IRQ_ENABLE, defs.REG_IRQ_PENDING,
+# The high-word registers come first: their latches read 0 before any low-word read.
+RESET_ZERO = [defs.REG_TIMESTAMP_HI, defs.REG_TRIG_TS_HI, defs.REG_FF_TS_HI,
+              defs.REG_SERR_TS_HI, defs.REG_COMMAND, defs.REG_IRQ_ENABLE, defs.REG_IRQ_PENDING,
               defs.REG_TRACE_OLDEST, defs.REG_TRACE_TRIG, defs.REG_TRIG_COUNT,
               defs.REG_TRIG_TS, defs.REG_COMMIT_STATUS, defs.REG_COMMIT_COUNT,
+              defs.REG_TIME_LOAD_LO, defs.REG_TIME_LOAD_HI,
               defs.REG_FAULT_STICKY, defs.REG_FF_INFO, defs.REG_FF_TS, defs.REG_FF_ID,
-              defs.REG_FF_ADDR, defs.REG_SERR_INFO, defs.REG_SERR_ADDR] + \
+              defs.REG_FF_ADDR, defs.REG_FF_RSP_INFO, defs.REG_FF_RD_ADDR, defs.REG_FF_RDATA,
+              defs.REG_FF_EXP_DATA, defs.REG_SERR_INFO, defs.REG_SERR_ADDR, defs.REG_SERR_TS,
+              defs.REG_TRIG_TS_HI, defs.REG_FF_TS_HI, defs.REG_SERR_TS_HI] + \
     [defs.REG_FAULT_COUNT0 + k for k in range(6)]
 
 
@@ -45,14 +50,17 @@ def reset_cfg_words():
     return words
 
 
-UNMAPPED_READS = [0x007, 0x00F, 0x013, 0x01F, 0x02A, 0x02F, 0x035, 0x036, 0x037, 0x03E,
-                  0x03F, 0x042, 0x07F, 0x080, 0x0FF, 0x105,
-                  0x10F, 0x118, 0x14F, 0x150, 0x1FF, 0x205, 0x2FF, 0x300, 0x0FFF, 0x2000,
-                  0xFFFF]
-RO_WRITES = [defs.REG_MAGIC, defs.REG_PARAM_TRACE_BASE, defs.REG_CAPTURE, defs.REG_COMMIT_COUNT,
-             defs.REG_FF_INFO, defs.REG_FF_ADDR, defs.REG_FAULT_COUNT0 + 5, defs.REG_SERR_INFO,
-             defs.REG_SERR_ADDR, defs.REG_CFG_ACTIVE_BASE, defs.REG_CFG_ACTIVE_BASE + 0x17,
-             TRACE_BASE, TRACE_BASE + 0xFFF]
+# The register map's unmapped ranges 0x007-0x00F, 0x013-0x01F, 0x02E-0x02F and 0x044-0x0FF
+# (both ends of each), and unmapped offsets of the configuration regions and beyond.
+UNMAPPED_READS = [0x007, 0x008, 0x00F, 0x013, 0x01F, 0x02E, 0x02F, 0x044, 0x045, 0x07F, 0x080,
+                  0x0FF, 0x105, 0x10F, 0x118, 0x14F, 0x150, 0x1FF, 0x205, 0x2FF, 0x300, 0x0FFF,
+                  0x2000, 0xFFFF]
+# Every read-only register of the map (0x000-0x006, 0x020-0x02A, 0x02D, 0x031-0x03F,
+# 0x040-0x043), the active copy and the trace window.
+RO_REGISTER_MAP = (list(range(0x000, 0x007)) + list(range(0x020, 0x02B)) + [0x02D]
+                   + list(range(0x031, 0x040)) + list(range(0x040, 0x044)))
+RO_WRITES = RO_REGISTER_MAP + [defs.REG_CFG_ACTIVE_BASE, defs.REG_CFG_ACTIVE_BASE + 0x17,
+                               TRACE_BASE, TRACE_BASE + 0xFFF]
 
 HS_READ = (1 << CTRL_REQ) | (1 << CTRL_GNT) | (1 << CTRL_HANDSHAKE)
 HS_MASK = HS_READ | (1 << CTRL_WE)
@@ -223,10 +231,21 @@ async def register_access(dut):
         got = await bench.read_value(defs.REG_IRQ_ENABLE)
         if got != expected:
             bench.fail(f"IRQ_ENABLE wrote {value:#x} read {got:#x}, expected {expected:#x}")
-    # WO: the command register reads 0 without error.
-    op = await bench.read(defs.REG_COMMAND)
-    if op.err or op.rdata != 0:
-        bench.fail(f"COMMAND read: {op.rdata:#x} err {op.err}, expected 0 without error")
+    # WO: the command register and the time-load high word read 0 without error.
+    for addr in (defs.REG_COMMAND, defs.REG_TIME_LOAD_HI):
+        op = await bench.read(addr)
+        if op.err or op.rdata != 0:
+            bench.fail(f"write-only {addr:#x} read: {op.rdata:#x} err {op.err}, expected 0 "
+                       "without error")
+    # RW: the time-load low word, all 32 bits; writing it loads nothing.
+    for value in (0xFFFF_FFFF, 0x8000_0001, 0):
+        await bench.write(defs.REG_TIME_LOAD_LO, value)
+        got = await bench.read_value(defs.REG_TIME_LOAD_LO)
+        if got != value:
+            bench.fail(f"TIME_LOAD_LO wrote {value:#x} read {got:#x}")
+    op = await bench.read(defs.REG_TIMESTAMP)
+    if op.rdata != bench.time_of(op.s1) & 0xFFFF_FFFF:
+        bench.fail(f"TIMESTAMP {op.rdata:#x} after TIME_LOAD_LO writes: the time base moved")
     # RW staged copy, all ones: reserved bits read 0 (values from the register map).
     all_ones = {0x00: 0x000F_3F13, 0x01: 0xFFFF, 0x02: 0xFFFF, 0x03: 0xFFFF, 0x04: 0xFFFF}
     for k in range(4):
@@ -253,8 +272,12 @@ async def register_access(dut):
         if op.rdata != words[off]:
             bench.fail(f"active word {off:#x} changed by staged writes: {op.rdata:#x}")
     await bench.write_staged(Config.default())
-    # RO: writes dropped (value unchanged) and logged.
-    for addr in (defs.REG_MAGIC, defs.REG_PARAM_DEPTH, defs.REG_CFG_ACTIVE_BASE + 1):
+    # RO: writes dropped (value unchanged) and logged. The registers that hold still (not the
+    # time, not the error log that the write itself fills).
+    for addr in (defs.REG_MAGIC, defs.REG_PARAM_DEPTH, defs.REG_CFG_ACTIVE_BASE + 1,
+                 defs.REG_TIMESTAMP_HI, defs.REG_TRIG_TS_HI, defs.REG_FF_TS_HI,
+                 defs.REG_FF_RSP_INFO, defs.REG_FF_RD_ADDR, defs.REG_FF_RDATA,
+                 defs.REG_FF_EXP_DATA, defs.REG_TRIG_TS, defs.REG_FF_TS):
         before = await bench.read_value(addr)
         await bench.write(addr, ~before & 0xFFFF_FFFF)
         after = await bench.read_value(addr)
@@ -335,8 +358,8 @@ async def slave_errors(dut):
         bench.fail("read of the newest valid record returned an error")
     await clear_log(bench)
     # Unmapped writes.
-    for addr in (0x007, 0x013, 0x02A, 0x035, 0x037, 0x03F, 0x042, 0x080, 0x105, 0x118, 0x158,
-                 0x300, 0x2000, 0xFFFF):
+    for addr in (0x007, 0x00F, 0x013, 0x01F, 0x02E, 0x02F, 0x044, 0x080, 0x0FF, 0x105, 0x118,
+                 0x158, 0x300, 0x2000, 0xFFFF):
         await expect_error(bench, addr, defs.SERR_WR_UNMAPPED, write_data=0xFFFF_FFFF)
     await clear_log(bench)
     # Read-only writes.
@@ -931,10 +954,9 @@ def random_cfg(rng, addrs):
 
 MAPPED_READS = (list(RESET_IDENT) + [defs.REG_COMMAND, defs.REG_IRQ_ENABLE,
                                       defs.REG_IRQ_PENDING]
-                + list(range(defs.REG_CAPTURE, defs.REG_COMMIT_COUNT + 1))
-                + list(range(defs.REG_FAULT_STICKY, defs.REG_FF_ADDR + 1))
-                + [defs.REG_FAULT_COUNT0 + k for k in range(6)]
-                + [defs.REG_SERR_INFO, defs.REG_SERR_ADDR])
+                + list(range(defs.REG_CAPTURE, defs.REG_TRIG_TS_HI + 1))
+                + list(range(defs.REG_FAULT_STICKY, defs.REG_FF_EXP_DATA + 1))
+                + list(range(defs.REG_SERR_INFO, defs.REG_SERR_TS_HI + 1)))
 
 
 def random_slave_op(bench, rng):
@@ -1445,7 +1467,7 @@ async def first_fault_record(dut):
 
     async def expect_first(port_cycle, fault, req_id, rsp_id, addr, what):
         want = {defs.REG_FF_INFO: fault | 1 << 31,
-                defs.REG_FF_TS: bench.ts_of_port_cycle(port_cycle),
+                defs.REG_FF_TS: bench.ts_of_port_cycle(port_cycle) & 0xFFFF_FFFF,
                 defs.REG_FF_ID: req_id | rsp_id << 8, defs.REG_FF_ADDR: addr}
         for reg, value in want.items():
             got = await bench.read_value(reg)
@@ -1584,13 +1606,13 @@ async def slave_error_count_saturation(dut):
     await bench.command(defs.CMD_DISARM)
     await clear_log(bench)
     # A short stretch first: the count is exact and the timestamp agrees with the model.
-    await bench.fast_forward(1000, idle_port(), (1, 1, 0x0042, 0xFFFF_FFFF, 0))
+    await bench.fast_forward(1000, idle_port(), (1, 1, 0x0044, 0xFFFF_FFFF, 0))
     await bench.settle()
     if await bench.read_value(defs.REG_SERR_INFO) != defs.SERR_WR_UNMAPPED | 1000 << 16:
         bench.fail("1000 unmapped writes back to back: the error count is not 1000")
     await bench.read_value(defs.REG_TIMESTAMP)
     burst = defs.EVT_MAX + 5
-    await bench.fast_forward(burst, idle_port(), (1, 1, 0x0043, 0xFFFF_FFFF, 0))
+    await bench.fast_forward(burst, idle_port(), (1, 1, 0x0045, 0xFFFF_FFFF, 0))
     await bench.settle()
     await bench.read_value(defs.REG_TIMESTAMP)
     info = await bench.read_value(defs.REG_SERR_INFO)
@@ -1598,8 +1620,8 @@ async def slave_error_count_saturation(dut):
         bench.fail(f"after {burst} unmapped writes: SERR_INFO {info:#x}, expected "
                    f"{defs.SERR_WR_UNMAPPED | defs.EVT_MAX << 16:#x}")
     addr = await bench.read_value(defs.REG_SERR_ADDR)
-    if addr != 0x0042:
-        bench.fail(f"SERR_ADDR {addr:#x} after the burst, expected 0x42")
+    if addr != 0x0044:
+        bench.fail(f"SERR_ADDR {addr:#x} after the burst, expected 0x44")
     await expect_error(bench, 0x0007, defs.SERR_RD_UNMAPPED)
     await clear_log(bench)
     if await bench.read_value(defs.REG_SERR_INFO) != 0:
@@ -1633,3 +1655,406 @@ async def capture_mode_window_faults(dut):
                    "(the orphan response outside the window, then the trigger)")
     if not recs[0].fault >> defs.ORPHAN_RSP & 1 or recs[0].win or not recs[1].trig:
         bench.fail(f"mode 2: fault record {recs[0]}, trigger record {recs[1]}")
+
+
+# ------------------------------------------------------------------------------------ first fault
+@CoverPoint("top.ff_age", xf=lambda age: age, bins=list(range(defs.WR_TRACK)))
+def cover_ff_age(age):
+    pass
+
+
+@CoverPoint("top.time_load", xf=lambda where: where,
+            bins=["field_wrap", "word_carry", "time_wrap"])
+def cover_time_load(where):
+    pass
+
+
+FF_REGS = ("FF_INFO", "FF_ID", "FF_ADDR", "FF_RSP_INFO", "FF_RD_ADDR", "FF_RDATA",
+           "FF_EXP_DATA")
+
+
+def ff_words(fault, req_id=0, rsp_id=0, addr=0, rsp_valid=0, rsp_hit=0, rsp_exp=0, age=0,
+             rd_addr=0, rdata=0, exp_data=0):
+    """First-fault registers of a record, by the register map's field positions."""
+    put = defs.fields_put
+    return {"FF_INFO": put("FF_INFO", FAULT=fault, VALID=1 if fault else 0),
+            "FF_ID": put("FF_ID", REQ_ID=req_id, RSP_ID=rsp_id),
+            "FF_ADDR": addr,
+            "FF_RSP_INFO": put("FF_RSP_INFO", VALID=rsp_valid, HIT=rsp_hit, EXP=rsp_exp,
+                               AGE=age),
+            "FF_RD_ADDR": rd_addr, "FF_RDATA": rdata, "FF_EXP_DATA": exp_data}
+
+
+async def read64(bench, low, high):
+    """A 64-bit value read low word first, back to back; returns (value, low word's op)."""
+    ops = await bench.read_many([low, high])
+    for op in ops:
+        if op.err:
+            bench.fail(f"read of {op.addr:#x} returned an error")
+    return ops[0].rdata | ops[1].rdata << 32, ops[0]
+
+
+async def expect_ff(bench, what, want, time=None):
+    """Read every first-fault register; `want` from ff_words(), `time` the 64-bit time of the
+    fault's E cycle (0 for an empty record)."""
+    for name in FF_REGS:
+        got = await bench.read_value(getattr(defs, "REG_" + name))
+        if got != want[name]:
+            bench.fail(f"{what}: REG_{name} {got:#x}, expected {want[name]:#x}")
+    if time is not None:
+        got, _ = await read64(bench, defs.REG_FF_TS, defs.REG_FF_TS_HI)
+        if got != time:
+            bench.fail(f"{what}: first-fault time {got:#x}, expected {time:#x}")
+
+
+async def load_time(bench, value):
+    """Load the time base with `value` (low word, then the high word that loads it); returns
+    the first cycle whose time is `value`."""
+    bench.post_write(defs.REG_TIME_LOAD_LO, value & 0xFFFF_FFFF)
+    op = await bench.write(defs.REG_TIME_LOAD_HI, value >> 32)
+    await bench.run(2)
+    if bench.time_of(op.s1 + 1) != value:
+        bench.fail("set-up: the bench's time account missed the load")
+    return op.s1 + 1
+
+
+def stale_script(addr, old, new, others, rid):
+    """Two writes to `addr` (old, then new), `others` writes to other addresses, a read of
+    `addr` granted after all of them, and its response carrying the older write's data.
+    Returns (script, index of the response cycle in it)."""
+    script = [write_port(addr, old, 1), idle_port(), write_port(addr, new, 2)]
+    script += [write_port(0x0200 + k, 0x0BAD_0000 + k, 3) for k in range(others)]
+    script += [read_port(addr, rid), idle_port(), idle_port(), response_port(rid, old)]
+    return script, len(script) - 1
+
+
+@cocotb.test()
+async def stale_read_first_fault(dut):
+    """The stale read: two writes to one address, a read granted after both, the memory
+    returning the older write's data. RAW_MISMATCH fires; the trigger record is in the ring
+    (read out); the first-fault registers give the read's address and id, the newest write's
+    data as expected, the older data as returned, the age of the newest write, and the
+    time. Then the first-fault record at every history age 0 .. WR_TRACK-1."""
+    bench = await new_bench(dut, "stale_read_first_fault", 92, 30000)
+    addr, old, new, rid, others = 0x0104, 0x1111_0001, 0x2222_0002, 5, 2
+    await load_time(bench, (0x0000_0003 << 32) | 0xFFFF_F000)
+    cfg = make_cfg([StageCfg(fault_mask=1 << defs.RAW_MISMATCH)], pre_count=TRACE_DEPTH - 8)
+    await bench.commit(cfg)
+    await bench.settle()
+    await clear_log(bench)
+    await bench.arm()
+    await bench.settle()
+    script, rsp_at = stale_script(addr, old, new, others, rid)
+    start = bench.cycle
+    bench.mon.run_script(script)
+    await bench.run(len(script) + 4)
+    event = start + rsp_at
+    pulses = [c for c in bench.trig_pulses if c >= start]
+    if pulses != [event + 2]:
+        bench.fail(f"stale response in port cycle {event}: trig_o {pulses}, expected "
+                   f"[{event + 2}]")
+    await bench.run_until(lambda: bench.model.trace.state == defs.CAP_DONE, 40, "DONE")
+    status, recs = await capture_and_check(bench)
+    marked = [r for r, rec in enumerate(recs) if rec.trig]
+    if not marked:
+        bench.fail("no trigger record in the ring")
+    trig = recs[marked[-1]]
+    if bench.port_cycle_of(trig.ts) != event or not trig.rvalid or trig.rsp_id != rid or \
+            trig.rdata != old or not trig.fault >> defs.RAW_MISMATCH & 1:
+        bench.fail(f"trigger record {trig}: expected the response of port cycle {event}, id "
+                   f"{rid}, data {old:#x}, RAW_MISMATCH")
+    by_port = {bench.port_cycle_of(rec.ts): rec for rec in recs}
+    read_rec = by_port.get(start + rsp_at - 3)
+    if read_rec is None or not (read_rec.req and read_rec.gnt and not read_rec.we
+                                and read_rec.addr == addr and read_rec.id == rid):
+        bench.fail(f"the stale read's grant is not in the ring: {read_rec}")
+    want = ff_words(1 << defs.RAW_MISMATCH, req_id=0, rsp_id=rid, addr=0, rsp_valid=1,
+                    rsp_hit=1, rsp_exp=1, age=others, rd_addr=addr, rdata=old, exp_data=new)
+    await expect_ff(bench, "stale read", want, time=bench.ts_of_port_cycle(event))
+    cover_ff_age(others)
+    # The first-fault record at every age of the newest matching write.
+    await bench.command(defs.CMD_DISARM)
+    for age in range(defs.WR_TRACK):
+        await clear_log(bench)
+        script, rsp_at = stale_script(addr + 4, old ^ age, new ^ age, age, 3)
+        start = bench.cycle
+        bench.mon.run_script(script)
+        await bench.settle(len(script) + 4)
+        want = ff_words(1 << defs.RAW_MISMATCH, rsp_id=3, rsp_valid=1, rsp_hit=1, rsp_exp=1,
+                        age=age, rd_addr=addr + 4, rdata=old ^ age, exp_data=new ^ age)
+        await expect_ff(bench, f"stale read at age {age}", want,
+                        time=bench.ts_of_port_cycle(start + rsp_at))
+        cover_ff_age(age)
+    require_coverage("top.ff_age")
+
+
+@cocotb.test()
+async def stale_read_pushed_out(dut):
+    """A read whose matching write was pushed out of the history (WR_TRACK later writes) has
+    no expectation: wrong data raises nothing, no fire, an empty first-fault record; with one
+    write fewer the same read is checked and fires."""
+    bench = await new_bench(dut, "stale_read_pushed_out", 93, 20000)
+    await bench.command(defs.CMD_DISARM)
+    await clear_log(bench)
+    await bench.commit(make_cfg([StageCfg(fault_mask=0x3F)], pre_count=TRACE_DEPTH))
+    for others, fires in ((defs.WR_TRACK - 1, True), (defs.WR_TRACK, False),
+                          (defs.WR_TRACK + 3, False)):
+        await clear_log(bench)
+        await bench.arm()
+        await bench.settle()
+        script = [write_port(0x0108, 0x5555_0000, 1)]
+        script += [write_port(0x0300 + k, k, 2) for k in range(others)]
+        script += [read_port(0x0108, 6), idle_port(), response_port(6, 0x5555_0001)]
+        start = bench.cycle
+        bench.mon.run_script(script)
+        await bench.settle(len(script) + 4)
+        pulses = [c for c in bench.trig_pulses if c >= start]
+        sticky = await bench.read_value(defs.REG_FAULT_STICKY)
+        info = await bench.read_value(defs.REG_FF_INFO)
+        if fires:
+            if pulses != [start + len(script) + 1] or sticky != 1 << defs.RAW_MISMATCH:
+                bench.fail(f"matching write {others} writes back: trig_o {pulses}, sticky "
+                           f"{sticky:#x}, expected a RAW_MISMATCH fire")
+        elif pulses or sticky or info:
+            bench.fail(f"matching write pushed out by {others} writes: trig_o {pulses}, sticky "
+                       f"{sticky:#x}, FF_INFO {info:#x}: expected no fault")
+        await bench.command(defs.CMD_DISARM)
+        await bench.settle()
+
+
+@cocotb.test()
+async def orphan_first_fault_fields(dut):
+    """An orphan response's first-fault record: rsp_hit 0, read address, expectation and age
+    0, the response's id and data, and the request channel's granted write of the same cycle;
+    a tracked read with an expectation outstanding meanwhile leaks nothing into it. CLEAR
+    then empties every first-fault register, the time included."""
+    bench = await new_bench(dut, "orphan_first_fault_fields", 94, 20000)
+    await bench.command(defs.CMD_DISARM)
+    await load_time(bench, 0x0123_4567_89AB_0000)
+    await clear_log(bench)
+    start = bench.cycle
+    bench.mon.run_script([write_port(0x0110, 0x7777_7777, 1), read_port(0x0110, 2),
+                          PortCycle(req=1, we=1, addr=0x0123, wdata=0x4444, id=4, gnt=1,
+                                    rvalid=1, rsp_id=6, rdata=0xC0FF_EE00),
+                          response_port(2, 0x7777_7777)])
+    await bench.settle(8)
+    want = ff_words(1 << defs.ORPHAN_RSP, req_id=4, rsp_id=6, addr=0x0123, rsp_valid=1,
+                    rdata=0xC0FF_EE00)
+    await expect_ff(bench, "orphan", want, time=bench.ts_of_port_cycle(start + 2))
+    if await bench.read_value(defs.REG_FAULT_STICKY) != 1 << defs.ORPHAN_RSP:
+        bench.fail("the tracked read's matching response raised a fault")
+    await clear_log(bench)
+    await expect_ff(bench, "after CLEAR", ff_words(0), time=0)
+
+
+# ------------------------------------------------------------------------------------ time base
+@cocotb.test()
+async def time_base_loads(dut):
+    """REG_TIME_LOAD_LO then REG_TIME_LOAD_HI loads the time base at the end of the high
+    write's S1 cycle; it counts on from the value: loads near the record field's wrap
+    (2**28), near a carry into the high word (2**32) and near 2**64 (wrap to 0), each read
+    back as low-high pairs against the bench's own account of the time."""
+    bench = await new_bench(dut, "time_base_loads", 95, 20000)
+    ts_bits = 1 << defs.TS_W
+    for where, value in (("field_wrap", (0x0000_0007 << 32) | (ts_bits - 12)),
+                         ("word_carry", (0x1234_5678 << 32) | 0xFFFF_FFF4),
+                         ("time_wrap", defs.TIME_MASK - 11)):
+        first = await load_time(bench, value)
+        crossed = False
+        for _ in range(8):
+            got, op = await read64(bench, defs.REG_TIMESTAMP, defs.REG_TIMESTAMP_HI)
+            want = bench.time_of(op.s1)
+            if got != want:
+                bench.fail(f"{where}: time read in S1 cycle {op.s1}: {got:#x}, expected "
+                           f"{want:#x} (loaded {value:#x} for cycle {first})")
+            crossed = crossed or {"field_wrap": want >> defs.TS_W != value >> defs.TS_W,
+                                  "word_carry": want >> 32 != value >> 32,
+                                  "time_wrap": want < value}[where]
+        if not crossed:
+            bench.fail(f"{where}: the reads did not cross the wrap")
+        cover_time_load(where)
+    # Reset returns the time base to 0.
+    await bench.reset(3)
+    op = await bench.read(defs.REG_TIMESTAMP)
+    if op.rdata != op.s1 - bench.release_cycle:
+        bench.fail(f"time after reset {op.rdata:#x}, expected {op.s1 - bench.release_cycle}")
+    require_coverage("top.time_load")
+
+
+@cocotb.test()
+async def time_atomic_read_carry(dut):
+    """The atomic read across a low-word carry: REG_TIMESTAMP read just before the carry and
+    REG_TIMESTAMP_HI after it give the time of the low read's S1 cycle (the high word of
+    before the carry); the high word alone reads the latch, not the running time. The same
+    for the trigger time: a fire between the two reads does not tear the pair."""
+    bench = await new_bench(dut, "time_atomic_read_carry", 96, 20000)
+    for before in (0, 1, 3):
+        await load_time(bench, (0x0000_00AB << 32) | (0xFFFF_FFFF - before - 10))
+        # The low read's S1 cycle is `before` cycles before the carry, the high read's after.
+        await bench.run_until(lambda: bench.time_of(bench.cycle + 1) & 0xFFFF_FFFF ==
+                              0xFFFF_FFFF - before, 40, "the cycle before the carry")
+        op_lo = bench.post_read(defs.REG_TIMESTAMP)
+        await bench.run_until(lambda: op_lo.accept is not None, 20, "low read accepted")
+        await bench.run(before)
+        op_hi = bench.post_read(defs.REG_TIMESTAMP_HI)
+        await bench.run_until(lambda: op_hi.done, 40, "high read")
+        t_lo = bench.time_of(op_lo.s1)
+        if (t_lo >> 32) + 1 != bench.time_of(op_hi.s1) >> 32:
+            bench.fail(f"set-up: no carry between S1 {op_lo.s1} and S1 {op_hi.s1}")
+        got = op_lo.rdata | op_hi.rdata << 32
+        if got != t_lo:
+            bench.fail(f"pair across the carry: {got:#x}, expected {t_lo:#x}")
+        again = await bench.read_value(defs.REG_TIMESTAMP_HI)
+        if again != t_lo >> 32:
+            bench.fail(f"high word alone {again:#x}: expected the latch {t_lo >> 32:#x}")
+        got, op = await read64(bench, defs.REG_TIMESTAMP, defs.REG_TIMESTAMP_HI)
+        if got != bench.time_of(op.s1):
+            bench.fail(f"pair after the carry: {got:#x}, expected {bench.time_of(op.s1):#x}")
+    # Trigger time: a fire at a time before a carry, its low word read, a second fire after
+    # the carry, then the high word: still the first fire's.
+    await bench.commit(make_cfg([stage_never()], pre_count=1))
+    await load_time(bench, (0x0000_0CDE << 32) | (0xFFFF_FFFF - 40))
+    await bench.arm()
+    sw1 = await bench.command(defs.CMD_SW_TRIGGER)
+    await bench.settle()
+    op_lo = await bench.read(defs.REG_TRIG_TS)
+    await bench.run_until(lambda: bench.time_of(bench.cycle) >> 32 != 0xCDE, 80, "carry")
+    sw2 = await bench.command(defs.CMD_SW_TRIGGER)
+    await bench.settle()
+    hi = await bench.read_value(defs.REG_TRIG_TS_HI)
+    first_fire = bench.time_of(sw1.s1)
+    if op_lo.rdata | hi << 32 != first_fire:
+        bench.fail(f"trigger time pair torn by a later fire: {op_lo.rdata | hi << 32:#x}, "
+                   f"expected {first_fire:#x}")
+    got, _ = await read64(bench, defs.REG_TRIG_TS, defs.REG_TRIG_TS_HI)
+    if got != bench.time_of(sw2.s1):
+        bench.fail(f"trigger time {got:#x}, expected the last fire's {bench.time_of(sw2.s1):#x}")
+
+
+@cocotb.test()
+async def times_in_full(dut):
+    """Trigger, first-fault and slave-error times read in full (64 bits) against the bench's
+    time account, with a nonzero high word and across a carry; the first-fault and
+    slave-error times read 0 while their records are empty; CLEAR and ARM keep the trigger
+    time."""
+    bench = await new_bench(dut, "times_in_full", 97, 20000)
+    await bench.command(defs.CMD_DISARM)
+    await clear_log(bench)
+    for what, low, high in (("first-fault", defs.REG_FF_TS, defs.REG_FF_TS_HI),
+                            ("slave-error", defs.REG_SERR_TS, defs.REG_SERR_TS_HI)):
+        got, _ = await read64(bench, low, high)
+        if got:
+            bench.fail(f"{what} time {got:#x} while the record is empty")
+    await bench.commit(make_cfg([StageCfg(fault_mask=0x3F)], pre_count=TRACE_DEPTH))
+    await load_time(bench, 0xDEAD_BEEF_FFFF_FFC0)
+    await bench.arm()
+    await bench.settle()
+    event = bench.cycle
+    bench.mon.run_script([response_port(3, 0x1234)])
+    await bench.run(64)
+    bad = await bench.read(0x0044)
+    if not bad.err:
+        bench.fail("set-up: the unmapped read was answered")
+    await bench.settle()
+    fire_time = bench.ts_of_port_cycle(event)
+    for what, low, high, want in (
+            ("trigger", defs.REG_TRIG_TS, defs.REG_TRIG_TS_HI, fire_time),
+            ("first-fault", defs.REG_FF_TS, defs.REG_FF_TS_HI, fire_time),
+            ("slave-error", defs.REG_SERR_TS, defs.REG_SERR_TS_HI, bench.time_of(bad.s1))):
+        got, _ = await read64(bench, low, high)
+        if got != want:
+            bench.fail(f"{what} time {got:#x}, expected {want:#x}")
+    if fire_time >> 32 == bench.time_of(bad.s1) >> 32:
+        bench.fail("set-up: the slave error is not after the carry")
+    # A load changes no captured time.
+    await load_time(bench, 0x0000_0000_0000_0100)
+    for what, low, high, want in (
+            ("trigger", defs.REG_TRIG_TS, defs.REG_TRIG_TS_HI, fire_time),
+            ("first-fault", defs.REG_FF_TS, defs.REG_FF_TS_HI, fire_time),
+            ("slave-error", defs.REG_SERR_TS, defs.REG_SERR_TS_HI, bench.time_of(bad.s1))):
+        got, _ = await read64(bench, low, high)
+        if got != want:
+            bench.fail(f"{what} time {got:#x} after a load, expected {want:#x} (kept)")
+    await clear_log(bench)
+    for what, low, high in (("first-fault", defs.REG_FF_TS, defs.REG_FF_TS_HI),
+                            ("slave-error", defs.REG_SERR_TS, defs.REG_SERR_TS_HI)):
+        got, _ = await read64(bench, low, high)
+        if got:
+            bench.fail(f"{what} time {got:#x} after CLEAR")
+    # CLEAR and ARM keep the trigger time.
+    for command in (None, defs.CMD_ARM):
+        if command is not None:
+            await bench.command(command)
+            await bench.settle()
+        got, _ = await read64(bench, defs.REG_TRIG_TS, defs.REG_TRIG_TS_HI)
+        if got != fire_time:
+            bench.fail(f"trigger time {got:#x} after {'ARM' if command else 'CLEAR'}, "
+                       f"expected {fire_time:#x} (kept)")
+
+
+def rebuild_times(stamps, anchor_index, anchor_time, ts_w):
+    """The specification's rule: from one record whose full time is known, each neighbour's
+    time is the nearest one (earlier for older records) with its own low ts_w bits."""
+    period = 1 << ts_w
+    times = [None] * len(stamps)
+    times[anchor_index] = anchor_time
+    for r in range(anchor_index - 1, -1, -1):
+        step = (times[r + 1] - stamps[r]) % period or period
+        times[r] = (times[r + 1] - step) & defs.TIME_MASK
+    for r in range(anchor_index + 1, len(stamps)):
+        step = (stamps[r] - times[r - 1]) % period or period
+        times[r] = (times[r - 1] + step) & defs.TIME_MASK
+    return times
+
+
+@cocotb.test()
+async def record_times_rebuilt(dut):
+    """A capture across the record field's wrap (time[27:0] wraps inside the window): every
+    record's full 64-bit time rebuilt from the trigger time by the specification's rule
+    equals the bench's own time of its E cycle, bit-exact. Without a trigger (DISARM in PRE)
+    the anchor is REG_TIMESTAMP read in DONE."""
+    bench = await new_bench(dut, "record_times_rebuilt", 98, 30000)
+    ts_bits = 1 << defs.TS_W
+    await bench.command(defs.CMD_DISARM)
+    await bench.commit(make_cfg([stage_never()], pre_count=512))
+    await bench.settle()
+    bench.mon.enabled = True
+    bench.clear_logs()
+    await load_time(bench, (0x0000_0042 << 32) | (ts_bits - 400))
+    await bench.arm()
+    await bench.run(700)
+    await bench.command(defs.CMD_SW_TRIGGER)
+    await bench.run_until(lambda: bench.model.trace.state == defs.CAP_DONE, 1200, "DONE")
+    bench.mon.enabled = False
+    status, recs = await capture_and_check(bench)
+    stamps = [rec.ts for rec in recs]
+    if not any(b < a for a, b in zip(stamps, stamps[1:])):
+        bench.fail("set-up: the record field does not wrap inside the window")
+    anchor = max(r for r, rec in enumerate(recs) if rec.trig)
+    trig_time, _ = await read64(bench, defs.REG_TRIG_TS, defs.REG_TRIG_TS_HI)
+    rebuilt = rebuild_times(stamps, anchor, trig_time, defs.TS_W)
+    for r, rec in enumerate(recs):
+        want = bench.ts_of_port_cycle(bench.port_cycle_of(rec.ts))
+        if rebuilt[r] != want:
+            bench.fail(f"record {r}: rebuilt time {rebuilt[r]:#x}, its E cycle's time "
+                       f"{want:#x} (trigger time {trig_time:#x}, anchor record {anchor})")
+    # No trigger: DISARM in PRE, the anchor is the time read in DONE.
+    await quiesce(bench)
+    bench.clear_logs()
+    await load_time(bench, (0x0000_0043 << 32) | (ts_bits - 100))
+    await bench.arm()
+    bench.mon.enabled = True
+    await bench.run(300)
+    await bench.command(defs.CMD_DISARM)
+    bench.mon.enabled = False
+    status, recs = await capture_and_check(bench)
+    now, _ = await read64(bench, defs.REG_TIMESTAMP, defs.REG_TIMESTAMP_HI)
+    stamps = [rec.ts for rec in recs]
+    newest = (now - ((now - stamps[-1]) % ts_bits or ts_bits)) & defs.TIME_MASK
+    rebuilt = rebuild_times(stamps, len(stamps) - 1, newest, defs.TS_W)
+    for r, rec in enumerate(recs):
+        want = bench.ts_of_port_cycle(bench.port_cycle_of(rec.ts))
+        if rebuilt[r] != want:
+            bench.fail(f"no trigger, record {r}: rebuilt {rebuilt[r]:#x}, expected {want:#x}")
+    if not any(b < a for a, b in zip(stamps, stamps[1:])):
+        bench.fail("set-up: the record field does not wrap inside the second window")

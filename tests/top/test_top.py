@@ -2,8 +2,9 @@
 
 import json
 import os
+import re
 
-from sp_runner import BUILD, run_bench
+from sp_runner import BUILD, RTL, run_bench
 
 
 def _run(testcase, seed, parameters=None, build_name="top"):
@@ -158,3 +159,70 @@ def test_slave_error_count_saturation():
 
 def test_capture_mode_window_faults():
     _run("capture_mode_window_faults", 27)
+
+
+def test_stale_read_first_fault():
+    _run("stale_read_first_fault", 28)
+
+
+def test_stale_read_pushed_out():
+    _run("stale_read_pushed_out", 29)
+
+
+def test_orphan_first_fault_fields():
+    _run("orphan_first_fault_fields", 30)
+
+
+def test_time_base_loads():
+    _run("time_base_loads", 31)
+
+
+def test_time_atomic_read_carry():
+    _run("time_atomic_read_carry", 32)
+
+
+def test_times_in_full():
+    _run("times_in_full", 33)
+
+
+def test_record_times_rebuilt():
+    _run("record_times_rebuilt", 34)
+
+
+def _package_constants():
+    """Integer localparams of survey_probe_pkg, by name (expressions of other constants
+    evaluated; one that cannot be evaluated fails the check)."""
+    text = (RTL / "survey_probe_pkg.sv").read_text()
+    exprs = dict(re.findall(r"localparam\s+int\s+unsigned\s+(\w+)\s*=\s*([^;]+);", text))
+    values = {}
+
+    def value(name, depth=0):
+        if name in values:
+            return values[name]
+        expr = exprs[name].strip()
+        if depth > 8:
+            raise AssertionError(f"package constant {name}: {expr} does not resolve")
+        expr = re.sub(r"'h([0-9A-Fa-f_]+)", lambda m: str(int(m.group(1).replace("_", ""), 16)),
+                      expr)
+        expr = re.sub(r"[A-Za-z_]\w*", lambda m: str(value(m.group(0), depth + 1)), expr)
+        if not re.fullmatch(r"[0-9+\-*/() ]+", expr):
+            raise AssertionError(f"package constant {name}: cannot evaluate {exprs[name]}")
+        values[name] = int(eval(expr))  # digits and arithmetic only, checked above
+        return values[name]
+
+    return exprs, value
+
+
+def test_register_fields_match_package():
+    """Every register field of the map (the model's table, typed from the specification) has
+    the same _LSB and _W in the package, and the package names no field the map lacks."""
+    from sp_model import defs
+    exprs, value = _package_constants()
+    package_fields = {name[:-4] for name in exprs if name.endswith("_LSB")}
+    model_fields = {f"{reg}_{field}": pos for reg, fields in defs.REG_FIELDS.items()
+                    for field, pos in fields.items()}
+    bad = sorted(package_fields ^ set(model_fields))
+    assert not bad, f"register fields named in only one of package and register map: {bad}"
+    for name, (lsb, width) in sorted(model_fields.items()):
+        got = (value(name + "_LSB"), value(name + "_W"))
+        assert got == (lsb, width), f"{name}: package (LSB, W) {got}, register map {(lsb, width)}"

@@ -78,6 +78,11 @@ class TopBench:
         self.cycle = 0
         self.rst_n = 0
         self.release_cycle = None      # first cycle with rst_ni high at its closing edge
+        # The bench's own account of the time base (doc: time base): 0 in the release cycle,
+        # one per cycle, and a value loaded by each REG_TIME_LOAD_HI write the bench makes.
+        # Anchors (first cycle, time of that cycle), oldest first; empty in reset.
+        self.time_anchors = []
+        self.time_load_lo = 0
         self.compare = False
         self.checks = 0
         self.pins = {}                 # cycle -> PortCycle, since the last clear_logs()
@@ -156,9 +161,28 @@ class TopBench:
                 return got[index]
         self.fail(f"no output sample kept for cycle {cycle}")
 
+    def time_of(self, cycle):
+        """The 64-bit time of `cycle`, from the bench's own account of the time base."""
+        for start, value in reversed(self.time_anchors):
+            if start <= cycle:
+                return (value + cycle - start) & defs.TIME_MASK
+        self.fail(f"no time known for cycle {cycle} (before the reset release)")
+
     def ts_of_port_cycle(self, port_cycle):
-        """Timestamp of the E cycle that evaluates port cycle `port_cycle`."""
-        return port_cycle + 1 - self.release_cycle
+        """64-bit time of the E cycle that evaluates port cycle `port_cycle`."""
+        return self.time_of(port_cycle + 1)
+
+    def _note_time_write(self, cycle, slv):
+        """A slave write accepted in `cycle` (S1 in cycle+1) to the time-load registers: the
+        low word is held from the end of S1, a high-word write loads the time of cycle+2."""
+        _, we, addr, wdata, _ = slv
+        if not we:
+            return
+        if addr == defs.REG_TIME_LOAD_LO:
+            self.time_load_lo = wdata & defs.WORD_MASK
+        elif addr == defs.REG_TIME_LOAD_HI:
+            value = ((wdata & defs.WORD_MASK) << 32) | self.time_load_lo
+            self.time_anchors.append((cycle + 2, value))
 
     def fail(self, message):
         raise MismatchError(f"{self.name}: cycle {self.cycle}: {message}")
@@ -167,7 +191,8 @@ class TopBench:
         model = self.model
         return (f"model: capture {defs.CAP_NAMES[model.trace.state]}, seq stage "
                 f"{model.seq.stage} count {model.seq.count}, commit state "
-                f"{model.shadow.state}, sticky {model.bank.sticky:#x}, ts {model.trace.ts}")
+                f"{model.shadow.state}, sticky {model.bank.sticky:#x}, time "
+                f"{model.timebase.time:#x}")
 
     def _tick(self):
         cycle = self.cycle
@@ -192,6 +217,8 @@ class TopBench:
                                  self.model.shadow.staged.gnt_limit) or 1
         port = self.mon.drive(cycle)
         slv = self.master.drive(cycle, got[3] if rst_n else 0)
+        if rst_n and got[3] and slv[0]:
+            self._note_time_write(cycle, slv)
         self.h_rst.value = rst_n
         self._drive(port, slv)
         self.pins[cycle] = port
@@ -204,6 +231,7 @@ class TopBench:
                 self.last_eval_cycle = None
             if self.release_cycle is None:
                 self.release_cycle = cycle
+                self.time_anchors = [(cycle, 0)]
                 if self.auto_arm:
                     self.arm_cycles.append(cycle - 1)
             if log.eval_:
@@ -213,6 +241,8 @@ class TopBench:
             self.model.hold_reset(port)
             self.master.drop_inflight()
             self.release_cycle = None
+            self.time_anchors = []
+            self.time_load_lo = 0
             self.eval_count = 0
             self.last_eval_cycle = None
         for hook in self.hooks:
@@ -355,8 +385,16 @@ class TopBench:
         return status, records
 
     def port_cycle_of(self, ts):
-        """The port cycle whose values a record with timestamp `ts` holds."""
-        return self.release_cycle + ts - 1
+        """The port cycle whose values a record with timestamp `ts` (the low TS_W bits of its
+        E cycle's time) holds: the cycle of that time in the newest stretch of the bench's
+        time account that has one up to now (captures never run 2**TS_W cycles)."""
+        end = self.cycle + 1
+        for start, value in reversed(self.time_anchors):
+            ecyc = start + ((ts - value) & defs.TS_MASK)
+            if ecyc < end:
+                return ecyc - 1
+            end = start
+        self.fail(f"record timestamp {ts:#x} matches no cycle of the time account")
 
     def check_capture(self, status, records, mode0=False, expect_done=True, since=None):
         """Independent checks of one readout against the bench's own pin log and trig_o log:
@@ -392,7 +430,7 @@ class TopBench:
                     self.port_cycle_of(recs[-1].ts) == self.last_eval_cycle - 1:
                 contiguous = 1
                 for r in range(len(recs) - 1, 0, -1):
-                    if recs[r].ts != recs[r - 1].ts + 1:
+                    if recs[r].ts != (recs[r - 1].ts + 1) & defs.TS_MASK:
                         break
                     contiguous += 1
             self.figures["capture_cycles"] += expected

@@ -12,21 +12,24 @@ from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
 from sp_model.config import Config, pack_cfg
 from sp_model.defs import (ADDR_W, CAP_DONE, CAP_IDLE, CAP_NAMES, CAP_POST, CAP_PRE,
                            CAPMODE_ACTIVE, CAPMODE_ALL, CAPMODE_WINDOW, DATA_W, FAULT_ALL,
-                           ID_W, POS_W, STAGE_W, TS_MASK, TS_W, TapRecord, mask, pack_tap,
-                           unpack_fields, unpack_record)
+                           ID_W, POS_W, STAGE_W, TIME_MASK, TIME_W, TS_MASK, TS_W, TapRecord,
+                           mask, pack_tap, unpack_fields, unpack_record)
 from sp_model.trace import TraceModel
 
 CLK_NS = 2
 DEPTH = int(os.environ.get("SP_TB_DEPTH", "16"))
 AUTO_ARM = int(os.environ.get("SP_TB_AUTO_ARM", "1"))
 STATUS_LAYOUT = [("state", 2), ("valid_count", POS_W), ("oldest", POS_W), ("wptr", POS_W),
-                 ("trig_index", POS_W), ("triggered", 1), ("ts", TS_W)]
+                 ("trig_index", POS_W), ("triggered", 1)]
 REC_FIELDS = ["req", "we", "gnt", "rvalid", "addr", "wdata", "id", "rdata", "rsp_id", "fault",
               "trig", "stage", "win", "ts"]
-# The RAM wrapper maps a 128-bit ring whose depth is a multiple of 256 onto fakeram_256x128
-# banks (doc: trace buffer, RAM wrapper); other builds get a behavioural array.
+# The RAM wrapper maps a 128-bit ring above 4096 bits onto fakeram_256x128: one macro with the
+# upper address bits tied to 0 for TRACE_DEPTH 64 and 128, DEPTH / 256 banks from 256 on
+# (doc: trace buffer, RAM wrapper); up to 4096 bits it is an array of flops.
 MACRO_WORDS = 256
-USES_MACRO = DEPTH % MACRO_WORDS == 0
+ARRAY_MAX_BITS = 4096
+USES_MACRO = DEPTH * 128 > ARRAY_MAX_BITS
+MACRO_BANKS = max(DEPTH // MACRO_WORDS, 1)
 
 
 # ------------------------------------------------------------------------------------------------
@@ -130,11 +133,11 @@ class MacroPins:
         self.banks = []
         try:
             scope = dut.u_dut.u_ram.gen_macro
-            for bank in range(depth // MACRO_WORDS):
+            for bank in range(MACRO_BANKS):
                 self.banks.append(scope.gen_bank[bank].u_macro)
         except (AttributeError, IndexError, KeyError) as exc:
             raise AssertionError(
-                f"TRACE_DEPTH {depth} must build {depth // MACRO_WORDS} fakeram_256x128 banks "
+                f"TRACE_DEPTH {depth} must build {MACRO_BANKS} fakeram_256x128 banks "
                 f"(u_ram.gen_macro.gen_bank[k].u_macro): {exc}") from exc
         self.accesses = {"w": [0] * len(self.banks), "r": [0] * len(self.banks)}
 
@@ -194,6 +197,9 @@ class TraceBench:
         self.port_due = {}         # cycle -> the macro access the spec puts in that cycle
         self.pins = MacroPins(dut, DEPTH) if USES_MACRO else None
         self.done_cycles = []      # cycles whose done_o was high
+        # The time driven on ts_i in the next E cycle: the block's time base counts from 0 at
+        # reset, one per cycle; load_time() stands for a software load.
+        self.time = 0
 
     # ------------------------------------------------------------ setup
     async def start(self, reset_stim=None):
@@ -213,6 +219,7 @@ class TraceBench:
         self.dut.fault_i.value = stim.fault & FAULT_ALL
         self.dut.fire_i.value = 1 if stim.fire else 0
         self.dut.stage_i.value = stim.stage & mask(STAGE_W)
+        self.dut.ts_i.value = self.time
         self.dut.cfg_i.value = pack_cfg(self.cfg)
         self.dut.arm_i.value = 1 if stim.arm else 0
         self.dut.disarm_i.value = 1 if stim.disarm else 0
@@ -285,7 +292,7 @@ class TraceBench:
         if state_before == CAP_POST and stim.fire and exp_eval:
             sample_post_fire(True)
         written = model.step(stim.tap, stim.fault, stim.fire, stim.stage, self.cfg, stim.arm,
-                             stim.disarm)
+                             stim.disarm, ts=self.time)
         if written is not None:
             self.due(self.cycle + 1, ("w", wptr_before, model.ring[wptr_before]))
         if model.first_fire:
@@ -312,7 +319,12 @@ class TraceBench:
             await Timer(CLK_NS / 4, unit="ns")
             self.dut.rst_ni.value = 1
         await RisingEdge(self.dut.clk_i)
+        self.time = (self.time + 1) & TIME_MASK
         self.tick()
+
+    def load_time(self, value):
+        """The next E cycle's time is `value` (a time-base load), counting on from it."""
+        self.time = value & TIME_MASK
 
     def check_read_data(self):
         if not self.reads or self.reads[0][0] != self.cycle:
@@ -360,6 +372,7 @@ class TraceBench:
         must not matter); rst_ni rises in the second half of the last cycle, which is
         therefore the first E cycle (timestamp 0), driven with `release_stim`."""
         self.model.reset()
+        self.time = 0
         self.reads.clear()
         self.held = None
         self.port_due.clear()
@@ -555,7 +568,7 @@ async def pre_count_case(dut, name, pre, seed, history=None):
     bench.set_cfg(pre_count=pre, mode=CAPMODE_ALL)
     await bench.arm()
     await bench.run(history)                         # the ring has wrapped before the trigger
-    fire_ts = bench.model.ts
+    fire_ts = bench.time
     await bench.fire()
     await bench.run_until_done()
     p_count = max(pre, 1)
@@ -611,7 +624,7 @@ async def pre_depth_across_wrap(dut):
     for extra in (3 * depth + 7, depth, depth + 1, 2 * depth - 1):
         await bench.arm()
         await bench.run(extra)
-        fire_ts = bench.model.ts
+        fire_ts = bench.time
         await bench.fire()
         assert bench.model.state == CAP_DONE
         bench.check_window(depth, depth - 1, exp_oldest=(extra + 1) % depth)
@@ -724,7 +737,6 @@ async def auto_stop(dut):
         frozen = bench.model.status()
         await bench.run(depth + 3, p_fire=0.5, p_fault=0.5)
         assert bench.done_cycles == [fire_cycle + post]
-        frozen["ts"] = bench.model.ts
         assert bench.model.status() == frozen
         bench.check_window(depth, pre - 1)
         await bench.readout()
@@ -919,16 +931,45 @@ async def read_data_holds(dut):
     await bench.finish()
 
 
-@bench_test(timeout_ns(12 * DEPTH + 4000))
+@CoverPoint("trace.time.load", vname="where",
+            bins=["field_wrap", "word_carry", "time_wrap"])
+def sample_time_load(where):
+    pass
+
+
+COVER_GOALS = COVER_GOALS + ("trace.time.load",)
+
+
+async def capture_at(bench, start_time, pre=None):
+    """ARM with the time at `start_time`, P = TRACE_DEPTH, fire at the last of TRACE_DEPTH
+    records: each record must carry the low TS_W bits of its own E cycle's time."""
+    depth = bench.depth
+    bench.set_cfg(pre_count=depth if pre is None else pre)
+    await bench.arm()
+    bench.load_time(start_time)
+    await bench.run(depth - 1)
+    fire_time = bench.time
+    await bench.fire()
+    await bench.run_until_done()
+    bench.check_window(depth, depth - 1 if pre is None else max(pre, 1) - 1)
+    stamps = [rec.ts for rec in bench.records()]
+    first = fire_time - (depth - 1 if pre is None else max(pre, 1) - 1)
+    want = [(first + k) & TIME_MASK & TS_MASK for k in range(depth)]
+    assert stamps == want, f"{bench.where()}: record times {stamps[:3]}... expected {want[:3]}..."
+    await bench.readout()
+
+
+@bench_test(timeout_ns(16 * DEPTH + 4000))
 async def timestamp(dut):
-    """The timestamp is free-running from 0 at reset, counts through ARM, DISARM and DONE,
-    and each record carries its E cycle's value. (Its wrap at 2**TS_W is out of reach of a
-    simulation, and loading the counter would break the design's own counting assertion.)"""
+    """Each record carries the low TS_W bits of its E cycle's time (ts_i), which counts from
+    0 at reset through ARM, DISARM and DONE (ARM does not restart it). Captures across the
+    record field's wrap at 2**TS_W, across a carry into the upper word and across the wrap
+    of the 64-bit time to 0 keep the low bits of each cycle's time."""
     depth = DEPTH
-    bench = await start_bench(dut, "timestamp", 12 * depth + 3000, 29)
-    # The first E cycle after reset is timestamp 0 (the status is checked every cycle) and
-    # the count goes on through commands and idle states.
-    assert bench.model.ts == 1
+    bench = await start_bench(dut, "timestamp", 16 * depth + 3000, 29)
+    # The first E cycle after reset is time 0 (the status is checked every cycle) and the
+    # count goes on through commands and idle states.
+    assert bench.time == 1
     await bench.leave_reset_armed()
     await bench.run(5)
     await bench.disarm()
@@ -936,14 +977,19 @@ async def timestamp(dut):
     await bench.arm()
     bench.set_cfg(pre_count=depth)
     await bench.run(depth - 1)
-    fire_ts = bench.model.ts
+    fire_ts = bench.time
     await bench.fire()
     bench.check_window(depth, depth - 1, exp_oldest=0)
     stamps = [rec.ts for rec in bench.records()]
     assert stamps == [(fire_ts - depth + 1 + k) & TS_MASK for k in range(depth)]
-    # ARM does not clear the timestamp: the capture's first record is not at 0.
+    # ARM does not clear the time: the capture's first record is not at 0.
     assert stamps[0] == 1 + 5 + 1 + 7 + 1 + (0 if AUTO_ARM else 1)
     await bench.readout()
+    for where, start in (("field_wrap", (1 << TS_W) - depth // 2),
+                         ("word_carry", (0x5 << 32) - depth // 3),
+                         ("time_wrap", (1 << TIME_W) - depth // 2 - 1)):
+        await capture_at(bench, start)
+        sample_time_load(where)
     await bench.finish()
 
 

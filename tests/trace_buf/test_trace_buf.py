@@ -1,6 +1,7 @@
-"""pytest entry of the sp_trace_buf bench: a small depth (behavioural array, AUTO_ARM = 0) and
-the defaults (1024, four fakeram_256x128 banks, AUTO_ARM = 1). Each build runs its case list in
-one simulation; every case is reported on its own from the results file."""
+"""pytest entry of the sp_trace_buf bench: a small depth (behavioural array, AUTO_ARM = 0),
+depth 64 (one fakeram_256x128 with its upper address bits tied to 0, AUTO_ARM = 1) and the
+defaults (1024, four fakeram_256x128 banks, AUTO_ARM = 1). Each build runs its case list in one
+simulation; every case is reported on its own from the results file."""
 
 from pathlib import Path
 
@@ -27,6 +28,7 @@ MACRO_CASES = [case for case in ALL_CASES
 # build name: TRACE_DEPTH, AUTO_ARM, sources, simulator seed, cases
 BUILDS = {
     "trace_buf_d16_noauto": (16, 0, SOURCES, 1000, ALL_CASES),
+    "trace_buf_d64": (64, 1, MACRO_SOURCES, 2000, ALL_CASES),
     "trace_buf_d1024": (1024, 1, MACRO_SOURCES, 3000, MACRO_CASES),
 }
 # (build, case): reason. A case the design fails against the specification stays listed here.
@@ -77,6 +79,11 @@ def _params(build):
 
 @pytest.mark.parametrize("build,case", _params("trace_buf_d16_noauto"))
 def test_d16_noauto(request, monkeypatch, build, case):
+    _check(request, monkeypatch, build, case)
+
+
+@pytest.mark.parametrize("build,case", _params("trace_buf_d64"))
+def test_d64_one_macro(request, monkeypatch, build, case):
     _check(request, monkeypatch, build, case)
 
 

@@ -120,8 +120,8 @@ low word (in its S1 cycle) copies the high word of the same value, as it stands 
 cycle, into that value's own high-word latch, and the high-word register reads the latch: a
 low read followed by a high read gives one consistent 64-bit value, also when the low word
 carries into the high word between the two reads. Each latch is reset to 0, is written only
-by its low word's read, and is not touched by CLEAR. The first-fault and slave-error times
-are 0 while their record is empty.
+by its low word's read, and is not touched by CLEAR. An empty first-fault record or
+slave error log (after reset or CLEAR) reads 0 in every field, its time included.
 
 Slave error causes: 1 ``RD_UNMAPPED``, 2 ``RD_TRACE_RUNNING``, 3 ``RD_TRACE_RANGE``,
 4 ``WR_UNMAPPED``, 5 ``WR_READ_ONLY``, 6 ``WR_STAGED_LOCKED``, 7 ``WR_BAD_COMMAND``.

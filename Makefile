@@ -14,16 +14,18 @@ COVERAGE_TARGETS :=
 FORMAL_TARGETS   :=
 MUTANTS_TARGETS  :=
 PNR_TARGETS      :=
+SYNTH_TARGETS    :=
 
 include mk/survey_probe.mk
 include mk/coverage.mk
 include mk/formal.mk
 include mk/mutants.mk
 include mk/pnr.mk
+include mk/synth.mk
 include mk/ddr3.mk
 include mk/axi4.mk
 
-.PHONY: all lint test elab coverage formal mutants pnr clean
+.PHONY: all lint test elab coverage formal mutants pnr synth clean
 
 all: lint test elab
 
@@ -34,6 +36,7 @@ coverage: $(COVERAGE_TARGETS)
 formal: $(FORMAL_TARGETS)
 mutants: $(MUTANTS_TARGETS)
 pnr: $(PNR_TARGETS)
+synth: $(SYNTH_TARGETS)
 
 clean:
 	rm -rf $(BUILD)

@@ -24,3 +24,7 @@ over the instrument's own request/grant slave port.
    interfaces
    targets
    verification
+   formal
+   common/index
+   ddr3/index
+   axi4/index

@@ -33,7 +33,14 @@ checker bank       every corner case of :doc:`checkers`, each enable off, the
                    its grant; three builds (defaults, 4/4, and the minimum 1/1 with
                    MAX_GNT_LAT 1); random legal traffic with injected faults of
                    each kind, fault vector, counters, sticky bits and first-fault record
-                   compared with the model every cycle; reset in operation
+                   compared with the model every cycle; reset in operation; the
+                   first-fault record's response fields: RAW_MISMATCH with the newest
+                   matching write at every age 0 .. WR_TRACK-1 and older matches behind
+                   it, ORPHAN_RSP (``rsp_hit`` 0), a request fault and a response fault
+                   in one cycle, a request fault with no response, with an unchecked
+                   response and with a matching one (fields of clear flags 0), an id
+                   reuse overwriting the entry's address, expectation and age, CLEAR in
+                   a fault cycle; ``ts_i`` driven with all 64 bits
 shadow + sequencer commit while stage 2 is matched (lands within one cycle of the return to
                    stage 0, by fire and by timeout); commit while idle; landing cycle in
                    which the old configuration fires; commit while disarmed; each
@@ -50,9 +57,13 @@ trace buffer       P = 0, 1, TRACE_DEPTH/2, TRACE_DEPTH; early triggers; wrap; a
                    into a full ring at depth 1024 on the four macro banks; the automatic
                    stop; the three capture modes; DISARM in PRE and POST; ARM with reads
                    in flight (the bank pins watched every cycle); fires in POST; the
-                   timestamp; read data held until the next read, through capture
+                   timestamp (``ts_i`` from a counting time, loads across the record
+                   field's wrap, a carry into the high word and the wrap of the 64-bit
+                   time); read data held until the next read, through capture
                    writes, ARM and DISARM; readout of every record against the model;
-                   reset in operation; random initial state
+                   reset in operation; random initial state; three builds: depth 16
+                   (array of flops), 64 (one macro, upper address bits tied to 0) and
+                   1024 (four macro banks), the macro pins watched every cycle
 top                register map (every register, access kinds, every slave error case);
                    the whole block against the whole-block model with random traffic and
                    injected faults; readout of every capture bit-exact; the three targets
@@ -70,7 +81,21 @@ top                register map (every register, access kinds, every slave error
                    command codes log nothing and bad ones (0, 7 to 15, and codes whose low
                    bits are good) are logged; a request while the grant is low at reset
                    release; the slave error count's saturation; capture mode 2 keeping
-                   fault cycles outside the window; REQ_UNSTABLE raising the FAULT cause
+                   fault cycles outside the window; REQ_UNSTABLE raising the FAULT cause;
+                   the stale read: two writes to one address, a read granted after both,
+                   the memory returning the older data: RAW_MISMATCH fires, the trigger
+                   record read out of the ring, the first-fault registers give the read's
+                   address and id, the newest write's data as expected, the older data as
+                   returned, the age (every age 0 .. WR_TRACK-1) and the time; a read
+                   whose matching write was pushed out of the history (no fault); an
+                   orphan response (``rsp_hit`` 0, read address 0) and every first-fault
+                   register 0 after CLEAR; time-base loads near 2**28, 2**32 and 2**64
+                   (wrap to 0); the atomic read across a low-word carry, and of the
+                   trigger time across a later fire; trigger, first-fault and slave-error
+                   times in full; a capture across the record field's wrap whose full
+                   record times are rebuilt from the trigger time (and, without a
+                   trigger, from the time read in DONE) bit-exact; the package's register
+                   field positions against the register map
 ================== ====================================================================
 
 Cover points
@@ -80,10 +105,58 @@ Cover points
   needs OUTSTANDING < 2**ID_W, ID_REUSE alone needs OUTSTANDING >= 2: builds without them
   exclude those bins);
 * a write-history hit at every age 0 .. WR_TRACK-1, and a miss;
+* a first-fault record of RAW_MISMATCH at every age 0 .. WR_TRACK-1 (checker bank and top);
+  a first-fault record with no response, an orphan, an unchecked and an expected response;
 * an id reused in the response's cycle and in the cycle after;
 * every sequencer stage reached; fire by the last stage, by software, on the first armed
   cycle; timeout in every stage; consecutive restart;
 * every rejection reason; commit while stage k for every k; commit while disarmed; cancel;
   staged write while pending; staged write in a rejected COMMIT cycle;
 * every capture state; each capture mode; P = 0, 1, TRACE_DEPTH; early trigger; wrap;
+* a time-base load near each wrap: the record field's (2**28), the low word's (2**32) and the
+  64-bit time's (trace buffer and top);
 * every slave error cause.
+
+Coverage
+--------
+
+``make coverage`` runs every bench of ``make test`` again, built with Verilator's line and
+user coverage (``--coverage-line --coverage-user``) into a build root of its own, one pytest
+per bench folder in parallel, and merges the runs with ``verilator_coverage``. It prints, for
+the whole block and for each file of the RTL file list:
+
+* lines: the source lines of Verilator's line and branch points, a line hit when any point
+  that spans it is hit;
+* branch arms: both arms of every ``if`` (a missing ``else`` is an arm), both arms of every
+  ``?:``, every ``case`` item and every ``else if`` arm. An arm of a module built in several
+  parameter sets or instances counts once, hit when any of them hits it.
+
+It fails below 90% of the lines or of the branch arms, for the block or for any file, on a
+failing test, and on a run that left no coverage data. The exclusions, each with its reason,
+are in ``tests/coverage/exclusions.txt``: the assertion section at the end of each module
+(``ifndef SYNTHESIS``) and the package's constant functions, which run only at elaboration.
+Two kinds of code have no coverage point and are in neither figure: a generate branch that no
+build elaborates (such as an elaboration-time parameter check, or a RAM mapping that no bench
+builds), and a continuous assignment without ``?:``.
+
+For the cover points above, each bench run writes its cocotb-coverage database;
+``make coverage`` merges them all and fails on any bin not hit and on any item of the list
+above that no bench defines (``tests/coverage/cover_points.txt`` maps each item to its cover
+point and bins).
+
+Mutants
+-------
+
+``make mutants`` checks that the benches catch faults. ``mutants/mutants.tsv`` holds 30
+deliberate one-line faults (test bugs, never part of the design): for each, the RTL line, its
+old and new text, whether it is control or data logic, and the one test that must catch it.
+The lines were drawn once with ``shuf`` from the lines of the six units that hold an
+assignment or a condition, five per unit and half of them in control logic; the table's header
+gives the command and its seed. Each fault is applied to its own copy of the RTL, never
+through a switch in the design, and that one test runs on the copy with the RTL's assertions
+compiled out (``-DSYNTHESIS``), so that the bench, not the RTL's own assertion, must catch it.
+Every named test first passes on the unchanged RTL built the same way. The target fails when
+a fault listed as caught survives, on a build error, on a wall-clock time-out (a bench's
+cycle watchdog failing the test is a catch), and on a row it cannot apply. A surviving fault
+gets a new test, or an eqy proof that it is equivalent; at most two may be waived, each with
+its reason in the table.

@@ -621,6 +621,27 @@ class Bench:
         self.cycle += cycles
         self.first_armed = False
 
+    async def fast_commits(self, cycles):
+        """`cycles` disarmed cycles with COMMIT held and a valid staged copy, without
+        per-cycle checks: each commit lands at once (long counts); checked at the next step."""
+        assert not self.armed and not self.shd.pending and not self.open_commits, \
+            "bench error: fast_commits() needs a disarmed, settled bench"
+        dut = self.dut
+        dut.tap_i.value = defs.pack_tap(MISS)
+        dut.fault_i.value = 0
+        dut.eval_i.value = 0
+        for name in ("sw_trig_i", "arm_i", "clear_i", "cancel_i", "stg_we_i"):
+            getattr(dut, name).value = 0
+        dut.commit_i.value = 1
+        dut.ts_i.value = self.ts
+        for _ in range(cycles):
+            _, idle_next = self.seq.step(MISS, 0, self.shd.active, False, ts=self.ts,
+                                         cfg_id=self.shd.active_id)
+            landed, _ = self.shd.step(commit=True, idle_next=idle_next)
+            self.landings += int(landed)
+        await ClockCycles(dut.clk_i, cycles)
+        self.cycle += cycles
+
     def report(self):
         self.dut._log.info(
             f"[{self.name}] cycles={self.cycle} fires={self.fires} landings={self.landings} "
@@ -1291,6 +1312,23 @@ async def trigger_count_saturation(bench):
     await bench.run(2)
     await bench.step(arm=True)
     assert bench.seq.trig_count == 0
+    await bench.run(2)
+
+
+@bench_test(budget=(defs.EVT_MAX + 100) * 2)
+async def landing_count_saturation(bench):
+    """The landed-commit counter saturates at 0xFFFF and stays there; CLEAR clears it, and a
+    landing in the CLEAR cycle counts after the clear."""
+    await bench.step(disarm=True)
+    await bench.fast_commits(defs.EVT_MAX + 10)
+    assert bench.shd.land_count == defs.EVT_MAX, "bench error: the model did not saturate"
+    await bench.run(3, commit=True, expect={"landed": 1})
+    await bench.run(2)
+    assert bench.shd.land_count == defs.EVT_MAX
+    await bench.step(clear=True, commit=True, expect={"landed": 1})
+    assert bench.shd.land_count == 1
+    await bench.step(clear=True)
+    assert bench.shd.land_count == 0
     await bench.run(2)
 
 

@@ -52,7 +52,8 @@ shadow + sequencer commit while stage 2 is matched (lands within one cycle of th
                    ARM, DISARM and CLEAR in a fire cycle;
                    software trigger; several fires in one arming; random configurations
                    and commits with random traffic, every fire and state against the
-                   model, commit latency measured on every commit
+                   model, commit latency measured on every commit; the landed-commit
+                   counter's saturation at 0xFFFF
 trace buffer       P = 0, 1, TRACE_DEPTH/2, TRACE_DEPTH; early triggers; wrap; a trigger
                    into a full ring at depth 1024 on the four macro banks; the automatic
                    stop; the three capture modes; DISARM in PRE and POST; ARM with reads

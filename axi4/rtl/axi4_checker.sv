@@ -435,7 +435,10 @@ module axi4_checker
   logic           [AX_WT_FAULTS-1:0] wt_fault;
   logic           [AX_RT_FAULTS-1:0] rt_fault;
   axi4_ctx_t                         ctx_w;
+  axi4_ctx_t                         ctx_wstrb;
+  axi4_ctx_t                         ctx_w_hs;
   axi4_ctx_t                         ctx_b;
+  axi4_ctx_t                         ctx_b_hs;
   axi4_ctx_t                         ctx_wr_hang;
   axi4_ctx_t                         ctx_r;
   axi4_ctx_t                         ctx_rd_hang;
@@ -487,7 +490,10 @@ module axi4_checker
       .wr_limit_i   (cfg_active.wr_limit),
       .fault_o      (wt_fault),
       .ctx_w_o      (ctx_w),
+      .ctx_wstrb_o  (ctx_wstrb),
+      .ctx_w_hs_o   (ctx_w_hs),
       .ctx_b_o      (ctx_b),
+      .ctx_b_hs_o   (ctx_b_hs),
       .ctx_hang_o   (ctx_wr_hang),
       .cap_wr_o     (cap_wr),
       .cap_early_o  (cap_early),
@@ -560,7 +566,10 @@ module axi4_checker
     ctx[AX_CTX_AR].id[ID_W-1:0] = tap_ar.id;
     ctx[AX_CTX_AR].addr[ADDR_W-1:0] = tap_ar.addr;
     ctx[AX_CTX_W] = ctx_w;
+    ctx[AX_CTX_WSTRB] = ctx_wstrb;
+    ctx[AX_CTX_W_HS] = ctx_w_hs;
     ctx[AX_CTX_B] = ctx_b;
+    ctx[AX_CTX_B_HS] = ctx_b_hs;
     ctx[AX_CTX_R] = ctx_r;
     ctx[AX_CTX_WR_HANG] = ctx_wr_hang;
     ctx[AX_CTX_RD_HANG] = ctx_rd_hang;

@@ -130,6 +130,7 @@ module axi4_hist
   logic              wr_w_q;
   logic              fault_w_q;
   logic              ext_w_q;
+  logic              sw_w_q;
   logic [EntryW-1:0] entry_w_q;
   logic              ring_trig;
 
@@ -138,10 +139,14 @@ module axi4_hist
       wr_w_q    <= 1'b0;
       fault_w_q <= 1'b0;
       ext_w_q   <= 1'b0;
+      sw_w_q    <= 1'b0;
     end else begin
       wr_w_q    <= wr_e;
       fault_w_q <= fault_e_i;
       ext_w_q   <= tap_trig_i && trig_in_en_i;
+      // The software trigger's S1 cycle is its trigger cycle, as an E cycle is for a fault:
+      // it reaches the ring with that cycle's entry.
+      sw_w_q    <= sw_trig_i;
     end
   end
 
@@ -149,7 +154,7 @@ module axi4_hist
     entry_w_q <= words;
   end
 
-  assign ring_trig = fault_w_q || ext_w_q || sw_trig_i;
+  assign ring_trig = fault_w_q || ext_w_q || sw_w_q;
 
   cmn_hist_ring #(
       .WIDTH(EntryW),
@@ -185,6 +190,11 @@ module axi4_hist
   assert property (fault_e_i |=> wr_w_q && ring_trig);
   a_entry_written :
   assert property (wr_e |=> wr_w_q);
+  // A software trigger marks the entry of its own S1 cycle, never the one before.
+  a_sw_trig_with_entry :
+  assert property (sw_trig_i |=> ring_trig);
+  a_ring_trig_cause :
+  assert property (ring_trig |-> $past(fault_e_i || (tap_trig_i && trig_in_en_i) || sw_trig_i));
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -159,7 +159,13 @@ package axi4_pkg;
   localparam int unsigned AX_CTX_R = 4;
   localparam int unsigned AX_CTX_WR_HANG = 5;
   localparam int unsigned AX_CTX_RD_HANG = 6;
-  localparam int unsigned AX_NUM_CTX = 7;
+  // The handshake codes of W and B take the write in progress and the beat's first-VALID
+  // match, which differ from the tracker codes' contexts of the same cycle.
+  localparam int unsigned AX_CTX_W_HS = 7;
+  localparam int unsigned AX_CTX_B_HS = 8;
+  // Early beats checked together name the lowest failing beat of each code.
+  localparam int unsigned AX_CTX_WSTRB = 9;
+  localparam int unsigned AX_NUM_CTX = 10;
 
   // ID, address and beat of a violation, at the widest legal widths.
   typedef struct packed {
@@ -180,13 +186,21 @@ package axi4_pkg;
   // Source context and channel of each fault code.
   function automatic int unsigned axi4_code_ctx(int unsigned code);
     if (code < AF_AW_BASE) begin
-      return code / AX_HS_RULES;  // handshake codes: the channel's own context
+      // Handshake codes: the channel's own context.
+      if (code / AX_HS_RULES == AX_CH_W) begin
+        return AX_CTX_W_HS;
+      end else if (code / AX_HS_RULES == AX_CH_B) begin
+        return AX_CTX_B_HS;
+      end
+      return code / AX_HS_RULES;
     end else if (code < AF_AR_BASE) begin
       return AX_CTX_AW;
     end else if (code < AF_WLAST) begin
       return AX_CTX_AR;
-    end else if (code <= AF_WSTRB) begin
+    end else if (code == AF_WLAST) begin
       return AX_CTX_W;
+    end else if (code == AF_WSTRB) begin
+      return AX_CTX_WSTRB;
     end else if (code <= AF_B_EXOKAY) begin
       return AX_CTX_B;
     end else if (code <= AF_R_EXOKAY) begin
@@ -204,6 +218,10 @@ package axi4_pkg;
       return AX_CH_AW;
     end else if (ctx == AX_CTX_RD_HANG) begin
       return AX_CH_AR;
+    end else if (ctx == AX_CTX_W_HS || ctx == AX_CTX_WSTRB) begin
+      return AX_CH_W;
+    end else if (ctx == AX_CTX_B_HS) begin
+      return AX_CH_B;
     end
     return ctx;
   endfunction

@@ -94,15 +94,21 @@ module axi4_rd_track
   assign all_valid = &valid_q;
 
   // -------------------------------------------------------------------------------------------
-  // R: match[i] = valid & id = RID; the oldest match has no older match (age matrix)
+  // R: match[i] = valid & id = RID; the oldest match has no older match (age matrix). The
+  // beat is matched in its first VALID cycle and keeps that match while it waits, so a changed
+  // RID (an UNSTABLE fault) neither counts against another read nor moves the record.
   // -------------------------------------------------------------------------------------------
+  logic [    MAX_RD-1:0] r_held_q;  // the waiting beat's first-VALID match (one-hot or none)
+  logic [    MAX_RD-1:0] r_cur;  // the beat's match in this cycle
+  logic                  r_cur_any;
+  logic                  r_cur_last;
+  logic [    ADDR_W-1:0] r_cur_addr;
+  logic [  AX_LEN_W-1:0] r_cur_beat;
   logic [    MAX_RD-1:0] r_match;
   logic [    MAX_RD-1:0] r_sel;
   logic                  r_any;
   logic                  r_is_last;
   logic                  r_lock;
-  logic [    ADDR_W-1:0] r_addr;
-  logic [  AX_LEN_W-1:0] r_beat;
   logic [UntrackedW-1:0] r_untracked;
 
   always_comb begin
@@ -115,11 +121,20 @@ module axi4_rd_track
     r_any     = |r_match;
     r_is_last = |(r_sel & last_q);
     r_lock    = |(r_sel & lock_q);
-    r_addr    = '0;
-    r_beat    = '0;
+    if (!aresetn_i) begin
+      r_cur = '0;
+    end else if (r_first_i) begin
+      r_cur = r_sel;
+    end else begin
+      r_cur = r_held_q;
+    end
+    r_cur_any  = |r_cur;
+    r_cur_last = |(r_cur & last_q);
+    r_cur_addr = '0;
+    r_cur_beat = '0;
     for (int entry = 0; entry < MAX_RD; entry++) begin
-      r_addr = r_addr | (r_sel[entry] ? addr_q[entry] : '0);
-      r_beat = r_beat | (r_sel[entry] ? beat_q[entry] : '0);
+      r_cur_addr = r_cur_addr | (r_cur[entry] ? addr_q[entry] : '0);
+      r_cur_beat = r_cur_beat | (r_cur[entry] ? beat_q[entry] : '0);
     end
   end
 
@@ -177,15 +192,15 @@ module axi4_rd_track
   always_comb begin
     ctx_r_o                     = '0;
     ctx_r_o.id[ID_W-1:0]        = r_id_i;
-    ctx_r_o.addr[ADDR_W-1:0]    = r_addr;
-    ctx_r_o.beat                = r_beat;
+    ctx_r_o.addr[ADDR_W-1:0]    = r_cur_addr;
+    ctx_r_o.beat                = r_cur_beat;
     ctx_hang_o                  = '0;
     ctx_hang_o.id[ID_W-1:0]     = hang_id;
     ctx_hang_o.addr[ADDR_W-1:0] = hang_addr;
   end
 
   assign cap_rd_o = aresetn_i && cap_rd;
-  assign r_beat_o = (r_hs_i && r_any) ? r_beat : '0;
+  assign r_beat_o = (r_hs_i && r_cur_any) ? r_cur_beat : '0;
 
   always_comb begin
     tracked_o   = '0;
@@ -209,9 +224,9 @@ module axi4_rd_track
   logic              r_lost_last;  // the last beat of an untracked read
 
   assign alloc_oh = ar_take ? free_oh : '0;
-  assign r_count = r_hs_i && r_any;
-  assign r_retire = r_count && r_is_last;
-  assign r_lost_last = r_hs_i && !r_any && r_last_i && (r_untracked != '0) &&
+  assign r_count = r_hs_i && r_cur_any;
+  assign r_retire = r_count && r_cur_last;
+  assign r_lost_last = r_hs_i && !r_cur_any && r_last_i && (r_untracked != '0) &&
       (r_untracked != UntrackedStuck);
 
   logic [NumIds-1:0][UntrackedW-1:0] untracked_d;
@@ -235,6 +250,7 @@ module axi4_rd_track
       wait_q      <= '0;
       beat_q      <= '0;
       untracked_q <= '0;
+      r_held_q    <= '0;
     end else if (!aresetn_i) begin
       valid_q     <= '0;
       last_q      <= '0;
@@ -243,6 +259,7 @@ module axi4_rd_track
       wait_q      <= '0;
       beat_q      <= '0;
       untracked_q <= '0;
+      r_held_q    <= '0;
     end else begin
       for (int entry = 0; entry < MAX_RD; entry++) begin
         if (alloc_oh[entry]) begin
@@ -253,10 +270,10 @@ module axi4_rd_track
           beat_q[entry]  <= '0;
           older_q[entry] <= valid_q;
         end else begin
-          if (r_count && r_sel[entry]) begin
+          if (r_count && r_cur[entry]) begin
             beat_q[entry] <= beat_q[entry] + AX_LEN_W'(1);
             last_q[entry] <= (beat_q[entry] + AX_LEN_W'(1)) == len_q[entry];
-            if (r_is_last) begin
+            if (r_cur_last) begin
               valid_q[entry] <= 1'b0;
             end
           end
@@ -270,6 +287,7 @@ module axi4_rd_track
         end
       end
       untracked_q <= untracked_d;
+      r_held_q    <= r_hs_i ? '0 : r_cur;
     end
   end
 
@@ -305,7 +323,15 @@ module axi4_rd_track
   a_untracked_not_taken :
   assert property (ar_hs_i && untracked_q[ar_id_i] != '0 |-> !ar_take);
   a_retire_removed :
-  assert property (r_retire |=> (valid_q & $past(r_sel)) == '0);
+  assert property (r_retire |=> (valid_q & $past(r_cur)) == '0);
+  // An R beat's match is the one of its first VALID cycle: a held match is a valid read, and
+  // a later cycle of the beat uses it, not the payload's RID.
+  a_held_match_valid :
+  assert property ($onehot0(r_held_q) && ((r_held_q & ~valid_q) == '0));
+  a_first_match :
+  assert property (aresetn_i && r_first_i |-> r_cur == r_sel);
+  a_held_match_used :
+  assert property (aresetn_i && !r_first_i |-> r_cur == r_held_q);
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -43,7 +43,10 @@ module axi4_wr_track
     input  logic           [    AX_EVT_W-1:0] wr_limit_i,
     output logic           [AX_WT_FAULTS-1:0] fault_o,
     output axi4_ctx_t                         ctx_w_o,
+    output axi4_ctx_t                         ctx_wstrb_o,
+    output axi4_ctx_t                         ctx_w_hs_o,
     output axi4_ctx_t                         ctx_b_o,
+    output axi4_ctx_t                         ctx_b_hs_o,
     output axi4_ctx_t                         ctx_hang_o,
     output logic                              cap_wr_o,
     output logic                              cap_early_o,
@@ -200,8 +203,8 @@ module axi4_wr_track
   logic           [   StreamN:0][AX_LANE_W-1:0] s_lo_next;
   logic                                         early_wlast_bad;
   logic                                         early_wstrb_bad;
-  logic                                         early_bad_any;
-  logic           [AX_LEN_W-1:0]                early_bad_beat;
+  logic           [AX_LEN_W-1:0]                early_wlast_beat;
+  logic           [AX_LEN_W-1:0]                early_wstrb_beat;
 
   assign w_early    = w_hs_i && !waiting;
   assign s_cnt      = (ECntW + 1)'(ecnt_q) + (ECntW + 1)'(w_early);
@@ -234,12 +237,13 @@ module axi4_wr_track
   logic [StreamN-1:0] s_wlast_bad;
   logic [StreamN-1:0] s_wstrb_bad;
 
-  // Every position of the stream is checked in parallel; the take count only selects.
+  // Every position of the stream is checked in parallel; the take count only selects. The
+  // record names the lowest failing beat of its own code.
   always_comb begin
-    early_wlast_bad = 1'b0;
-    early_wstrb_bad = 1'b0;
-    early_bad_any   = 1'b0;
-    early_bad_beat  = '0;
+    early_wlast_bad  = 1'b0;
+    early_wstrb_bad  = 1'b0;
+    early_wlast_beat = '0;
+    early_wstrb_beat = '0;
     for (int beat = StreamN - 1; beat >= 0; beat--) begin
       s_wlast_bad[beat] = early_take && ((ECntW + 1)'(beat) < s_take) &&
           (s_last[beat] != (AX_LEN_W'(beat) == aw_len_i));
@@ -247,16 +251,20 @@ module axi4_wr_track
           axi4_strb_bad(s_sum[beat], s_lo[beat], aw_size_i);
       early_wlast_bad = early_wlast_bad || s_wlast_bad[beat];
       early_wstrb_bad = early_wstrb_bad || s_wstrb_bad[beat];
-      if (s_wlast_bad[beat] || s_wstrb_bad[beat]) begin
-        early_bad_any  = 1'b1;
-        early_bad_beat = AX_LEN_W'(beat);
+      if (s_wlast_bad[beat]) begin
+        early_wlast_beat = AX_LEN_W'(beat);
+      end
+      if (s_wstrb_bad[beat]) begin
+        early_wstrb_beat = AX_LEN_W'(beat);
       end
     end
   end
 
   // -------------------------------------------------------------------------------------------
   // B: the oldest tracked write of BID (data is accepted in age order, so it is also the
-  // first of that ID to finish its data)
+  // first of that ID to finish its data). The beat is matched in its first VALID cycle and
+  // keeps that match while it waits, whatever its payload does, so a changed BID (an
+  // UNSTABLE fault) neither retires another write nor moves the record.
   // -------------------------------------------------------------------------------------------
   logic [MAX_WR-1:0] b_match;
   logic [MAX_WR-1:0] b_sel;
@@ -265,6 +273,9 @@ module axi4_wr_track
   logic              b_lock;
   logic [ADDR_W-1:0] b_addr;
   logic              b_retire;
+  logic [MAX_WR-1:0] b_held_q;  // the waiting beat's first-VALID match (one-hot or none)
+  logic [MAX_WR-1:0] b_cur;  // the beat's match in this cycle
+  logic [ADDR_W-1:0] b_cur_addr;
 
   always_comb begin
     for (int entry = 0; entry < MAX_WR; entry++) begin
@@ -280,9 +291,20 @@ module axi4_wr_track
     for (int entry = 0; entry < MAX_WR; entry++) begin
       b_addr = b_addr | (b_sel[entry] ? addr_q[entry] : '0);
     end
+    if (!aresetn_i) begin
+      b_cur = '0;
+    end else if (b_first_i) begin
+      b_cur = b_done ? b_sel : '0;
+    end else begin
+      b_cur = b_held_q;
+    end
+    b_cur_addr = '0;
+    for (int entry = 0; entry < MAX_WR; entry++) begin
+      b_cur_addr = b_cur_addr | (b_cur[entry] ? addr_q[entry] : '0);
+    end
   end
 
-  assign b_retire = b_hs_i && b_done;
+  assign b_retire = b_hs_i && (b_cur != '0);
 
   // -------------------------------------------------------------------------------------------
   // Liveness: each tracked write's wait against the limit, flagged once
@@ -344,19 +366,33 @@ module axi4_wr_track
   end
 
   always_comb begin
-    ctx_w_o = '0;
+    ctx_w_o     = '0;
+    ctx_wstrb_o = '0;
     if (w_known) begin
       ctx_w_o.id[ID_W-1:0] = id_q[head];
       ctx_w_o.addr[ADDR_W-1:0] = addr_q[head];
       ctx_w_o.beat = cur_beat_q;
+      ctx_wstrb_o = ctx_w_o;
     end else if (early_take) begin
       ctx_w_o.id[ID_W-1:0] = aw_id_i;
       ctx_w_o.addr[ADDR_W-1:0] = aw_addr_i;
-      ctx_w_o.beat = early_bad_any ? early_bad_beat : '0;
+      ctx_wstrb_o = ctx_w_o;
+      ctx_w_o.beat = early_wlast_beat;
+      ctx_wstrb_o.beat = early_wstrb_beat;
+    end
+    // The handshake codes of W name the write in progress, with or without a beat.
+    ctx_w_hs_o = '0;
+    if (aresetn_i && waiting) begin
+      ctx_w_hs_o.id[ID_W-1:0] = id_q[head];
+      ctx_w_hs_o.addr[ADDR_W-1:0] = addr_q[head];
+      ctx_w_hs_o.beat = cur_beat_q;
     end
     ctx_b_o                     = '0;
     ctx_b_o.id[ID_W-1:0]        = b_id_i;
     ctx_b_o.addr[ADDR_W-1:0]    = b_addr;
+    ctx_b_hs_o                  = '0;
+    ctx_b_hs_o.id[ID_W-1:0]     = b_id_i;
+    ctx_b_hs_o.addr[ADDR_W-1:0] = b_cur_addr;
     ctx_hang_o                  = '0;
     ctx_hang_o.id[ID_W-1:0]     = hang_id;
     ctx_hang_o.addr[ADDR_W-1:0] = hang_addr;
@@ -506,6 +542,7 @@ module axi4_wr_track
       w_lead_q    <= '0;
       w_mid_q     <= 1'b0;
       quiet_sat_q <= 1'b0;
+      b_held_q    <= '0;
     end else if (!aresetn_i || lost_exit) begin
       // The watched reset empties the tracker; leaving lost mode starts it afresh.
       valid_q    <= '0;
@@ -520,6 +557,7 @@ module axi4_wr_track
       cur_lo_q   <= '0;
       ecnt_q     <= '0;
       lost_q     <= 1'b0;
+      b_held_q   <= '0;
       if (!aresetn_i) begin
         wr_open_q   <= '0;
         w_lead_q    <= '0;
@@ -536,7 +574,7 @@ module axi4_wr_track
           // Every valid entry is older than the new one; it is older than none.
           older_q[entry] <= valid_q;
         end else begin
-          if (b_retire && b_sel[entry]) begin
+          if (b_retire && b_cur[entry]) begin
             valid_q[entry] <= 1'b0;
           end
           if (pop && head == IdxW'(entry)) begin
@@ -566,6 +604,7 @@ module axi4_wr_track
       w_lead_q    <= w_lead_d;
       w_mid_q     <= w_mid_d;
       quiet_sat_q <= quiet_sat_d;
+      b_held_q    <= b_hs_i ? '0 : b_cur;
     end
   end
 
@@ -611,9 +650,17 @@ module axi4_wr_track
   a_alloc_free :
   assert property (aw_take |-> free_any);
   a_retire_done :
-  assert property (b_retire |-> ((b_sel & valid_q & done_q) == b_sel) && $onehot(b_sel));
+  assert property (b_retire |-> ((b_cur & valid_q & done_q) == b_cur) && $onehot(b_cur));
   a_sel_onehot :
   assert property ($onehot0(b_sel));
+  // A B beat's match is the one of its first VALID cycle: a held match is a valid, finished
+  // write, and a later cycle of the beat uses it, not the payload's BID.
+  a_held_match_valid :
+  assert property ($onehot0(b_held_q) && ((b_held_q & ~(valid_q & done_q)) == '0));
+  a_first_match :
+  assert property (aresetn_i && b_first_i |-> b_cur == (b_done ? b_sel : '0));
+  a_held_match_used :
+  assert property (aresetn_i && !b_first_i |-> b_cur == b_held_q);
   // The age matrix is antisymmetric over valid entries.
   for (genvar row = 0; row < MAX_WR; row++) begin : gen_age_asserts
     for (genvar col = 0; col < MAX_WR; col++) begin : gen_age_col

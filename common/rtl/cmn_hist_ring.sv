@@ -158,7 +158,8 @@ module cmn_hist_ring
   logic [PosW-1:0] trig_offset;
 
   assign trig_offset  = trig_pos_q - oldest;
-  assign trig_index_o = trig_none_q ? valid_q : {1'b0, trig_offset};
+  // With no trigger since the re-arm no entry is in or after one: the index is the count.
+  assign trig_index_o = (trig_none_q || !trig_placed_q) ? valid_q : {1'b0, trig_offset};
 
 `ifndef SYNTHESIS
   default clocking @(posedge clk_i);
@@ -189,6 +190,10 @@ module cmn_hist_ring
   assert property (rearm_i |=> valid_q == '0 && wptr_q == '0 && state_q == CMN_HIST_RECORDING);
   a_known :
   assert property (!$isunknown({wr_i, trig_i, rearm_i, rd_req_i}));
+  a_trig_index_unplaced :
+  assert property (!trig_placed_q |-> trig_index_o == valid_q);
+  a_trig_index_bound :
+  assert property (trig_index_o <= valid_q);
   // verilator lint_on SYNCASYNCNET
 `endif
 

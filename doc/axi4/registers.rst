@@ -33,7 +33,8 @@ addr    name                 acc  content
 0x021   REG_HIST_VALID       RO   valid entries
 0x022   REG_HIST_WPTR        RO   next position written
 0x023   REG_HIST_TRIG        RO   [15:0] index of the first entry in or after the trigger
-                                  cycle, [31] trigger placed
+                                  cycle (the valid count when no trigger was placed since
+                                  the re-arm), [31] trigger placed
 0x024   REG_TIMESTAMP        RO   ``time[31:0]``; the read latches ``time[63:32]``
 0x025   REG_TIMESTAMP_HI     RO   high word latched by the last REG_TIMESTAMP read
 0x026   REG_TIME_LOAD_LO     RW   low word of the next time-base load (reset 0)

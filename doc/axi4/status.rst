@@ -29,12 +29,15 @@ id        AW, AR codes: AWID / ARID of the cycle; B, R codes: BID / RID; W codes
 addr      the address of that transaction (AW/AR payload, the matched or flagged entry's,
           the known write's), 0 when none
 beat      W and R codes: the beat index within the burst (for early beats checked at
-          their address, the lowest failing index); 0 otherwise
+          their address, the lowest index failing that code); 0 otherwise
 time      ``time`` of the E cycle (64 bits)
 ========= ==========================================================================
 
-The handshake codes of a channel take the channel's payload of cycle N (for W, the write in
-progress). Outputs, all flops:
+The handshake codes of a channel take the channel's payload of cycle N. For W they take the
+write in progress, with or without a W beat in the cycle: the oldest tracked write waiting
+for data at the start of N, its ID, address and next beat index (0 when none waits). For B
+and R they take the entry the beat was matched to in its first VALID cycle (:doc:`trackers`).
+Outputs, all flops:
 
 * ``trig_o``: high in the W cycle after every E cycle with an enabled fault, and in the
   cycle after a SW_TRIGGER command's S1 cycle (back-to-back violating cycles give a level).
@@ -69,7 +72,8 @@ word   content
 ====== ===========================================================================
 
 Trigger of the ring: an E cycle with an enabled fault, the tapped ``trig_i`` when
-``trig_in_en`` (in its E cycle), or SW_TRIGGER (its S1 cycle). ``freeze_count`` more entries
+``trig_in_en`` (in its E cycle), or SW_TRIGGER (its S1 cycle, which is then the trigger
+cycle: the trigger entry is that cycle's entry, as for a fault). ``freeze_count`` more entries
 are written, then the ring is FROZEN (interrupt HIST_FROZEN). Reads of the window while
 RECORDING or POST return ``err`` (``RD_HIST_RUNNING``), of an entry at or beyond the valid
 count ``err`` (``RD_HIST_RANGE``). REARM empties the ring and records again.

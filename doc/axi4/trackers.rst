@@ -35,8 +35,9 @@ Write tracker (``axi4_wr_track``)
   burst in progress at beat 0.
 * **W handshake with no write waiting** and no AW taken in the cycle: the beat's summary is
   held early. With ``EARLY_W`` already held it is ``CAP_EARLY``.
-* **B** in its first VALID cycle is matched (:doc:`rules`); at its handshake the matched
-  entry retires. An unmatched B retires nothing.
+* **B** in its first VALID cycle is matched (:doc:`rules`); the match holds while the beat
+  waits, even if BID changes (``B_UNSTABLE``), and at its handshake the matched entry
+  retires. An unmatched B retires nothing.
 
 Byte lanes of beat k, with ``DBB`` = ``DATA_W`` / 8, ``lo`` and ``hi`` lane numbers of
 ``BUS_SIZE`` bits, ``al`` = address rounded down to ``NB`` (section A3.4.1, Transfer
@@ -99,7 +100,8 @@ Read tracker (``axi4_rd_track``)
   checks RLAST against the entry's is-last flag and RRESP against its ``lock``. With no
   match and a zero untracked count it is ``R_NO_READ``; with no match and a nonzero count it
   is a beat of an untracked read and is not checked.
-* **R handshake**: the matched entry's beat index counts and its is-last flag is
+* **R handshake**: the entry matched in the beat's first VALID cycle (kept while it waits,
+  even if RID changes) is the one whose beat index counts and its is-last flag is
   recomputed; at the beat with is-last the entry retires. An unmatched beat with RLAST
   lowers its ID's untracked count.
 * The untracked count saturates at 15; an ID at 15 stays untracked, and its R beats

@@ -25,7 +25,9 @@ Method
   within 2 cycles of the violating handshake's cycle.
 * Assertions on (``--assert``), random initial state (``--x-initial unique --x-assign
   unique``, ``+verilator+rand+reset+2``), fixed seeds (simulator 7, traffic seeds in the
-  cases), a cycle watchdog in the bench (300,000 cycles per simulation).
+  cases), a cycle watchdog in the bench (300,000 cycles per simulation). ``clk_i`` and
+  ``rst_ni`` are driven low at time 0, before the simulator evaluates its first edge, so no
+  assertion ever samples the random state that precedes the first reset.
 
 Reference model (``axi4/tests/axi4_model/``)
 --------------------------------------------
@@ -192,21 +194,9 @@ point               bins
 Known failures
 --------------
 
-Marked ``xfail(strict=True)`` in ``axi4/tests/top/test_axi4_top.py``, each with its reason:
-
-* W handshake codes raised in a cycle without a W handshake (VALID dropped, a wait at its
-  limit, payload changed while waiting) record ID, address and beat 0, not the write in
-  progress (cases ``W_VALID_DROP``, ``W_READY_WAIT``, ``perturbed_traffic``).
-* A B or R beat whose ID changes while it waits is matched again at its handshake with the
-  new ID (record address and retired entry), not kept from its first VALID cycle (cases
-  ``B_UNSTABLE_keeps_match``, ``R_UNSTABLE_keeps_match``, ``perturbed_traffic_w_handshake``
-  on two builds).
-* SW_TRIGGER marks the entry of the E cycle before its S1 cycle as the trigger entry, one
-  entry early (``sw_trigger_entry``, ``register_traffic``).
-* With no trigger since the re-arm, REG_HIST_TRIG reads the last trigger's position relative
-  to the oldest entry instead of the valid count (``hist_trig_unplaced``).
-* From a second random initial state a concurrent assertion of the configuration unit fails
-  at time 0, before the first reset (``power_up_second_seed``).
+None at present. A case that fails against the specification is marked
+``xfail(strict=True)`` in ``axi4/tests/top/test_axi4_top.py`` (``KNOWN_FAILURES``), with its
+reason, and listed here.
 
 Readings of this chapter the model takes where it leaves a choice: the W stage (status
 bank, ``fault_o``) works under the enables of the E cycle it takes; the interrupt causes

@@ -209,7 +209,8 @@ the next edge.
 * Status: ``state_o``, ``valid_o`` (entries held, up to ``DEPTH``), ``wptr_o`` (next
   position written), ``trig_placed_o`` (a trigger since the last re-arm) and
   ``trig_index_o``: the index (0 = oldest) of the first entry written in or after the
-  trigger cycle, equal to ``valid_o`` when none was.
+  trigger cycle, equal to ``valid_o`` when none was (also when no trigger was placed since
+  the re-arm or reset).
 
 ``cmn_hist_ram`` is one synchronous port (``en_i``, ``we_i``, ``addr_i``, ``wdata_i``,
 ``rdata_o``) with a one-cycle read latency; read data holds until the next read. It maps a

@@ -3,6 +3,7 @@ scoreboard against the whole-block model, trig_o latency, watchdog and cover poi
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, Timer
 from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
 
@@ -103,8 +104,11 @@ class TopEnv:
         self.waits = [0] * 5
 
     async def start(self):
-        # reset low before the first clock edge, so that no assertion sees random state
-        self.dut.rst_ni.value = 0
+        # Reset low before the first clock edge, so that no assertion sees random state. The
+        # writes are immediate: a deferred write at time 0 lets the simulator evaluate one edge
+        # with the random initial clk_i and rst_ni (high) first.
+        self.dut.clk_i.value = Immediate(0)
+        self.dut.rst_ni.value = Immediate(0)
         self._drive(idle_pins(0), None)
         await Timer(1, unit="ns")
         cocotb.start_soon(Clock(self.dut.clk_i, 2, unit="ns").start())

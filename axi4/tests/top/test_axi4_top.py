@@ -29,41 +29,10 @@ SHORT = ["identification", "rules", "capacity_limits", "legal_traffic", "perturb
          "history_freeze_and_readout", "reset_in_operation"]
 CASES = {"d64i4": FULL, "d32i4": SHORT, "d128i4": SHORT, "d64i8": SHORT}
 # Cases that fail against the specification: (build, case) -> reason.
-W_CONTEXT = ("the record of a W handshake rule raised in a cycle without a W handshake "
-             "(VALID dropped, a wait at its limit, a payload changed while waiting) holds ID 0, "
-             "address 0 and beat 0; the specification gives W handshake codes the write in "
-             "progress")
-TRIG_UNPLACED = ("with no trigger since the re-arm, REG_HIST_TRIG reads the position of the "
-                 "last trigger before the re-arm relative to the oldest entry; the "
-                 "specification gives the valid count then")
-REMATCH = ("a B or R beat whose ID changes while it waits (an UNSTABLE fault) is matched "
-           "again with the handshake cycle's ID, for the record address and for the entry "
-           "retired, so a later beat of the other ID finds its transaction gone; the "
-           "specification matches a beat in its first VALID cycle and retires that entry")
-SW_TRIGGER = ("SW_TRIGGER marks as the trigger entry the one of the E cycle before the "
-              "command's S1 cycle, one entry early (and the ring freezes one entry early); "
-              "the specification makes its S1 cycle the trigger cycle, as the E cycle is for "
-              "a violation or trig_i")
 KNOWN_FAILURES = {}
-for _build in BUILDS:
-    KNOWN_FAILURES[(_build, "rule_W_VALID_DROP")] = W_CONTEXT
-    KNOWN_FAILURES[(_build, "rule_W_READY_WAIT")] = W_CONTEXT
-    KNOWN_FAILURES[(_build, "perturbed_traffic")] = W_CONTEXT + "; also: " + REMATCH
-    KNOWN_FAILURES[(_build, "rule_B_UNSTABLE_keeps_match")] = REMATCH
-    KNOWN_FAILURES[(_build, "rule_R_UNSTABLE_keeps_match")] = REMATCH
-KNOWN_FAILURES[("d64i4", "hist_trig_unplaced")] = TRIG_UNPLACED
-KNOWN_FAILURES[("d64i4", "sw_trigger_entry")] = SW_TRIGGER
-KNOWN_FAILURES[("d64i4", "register_traffic")] = SW_TRIGGER + "; also: " + W_CONTEXT
-# The random BID changes of these seeds meet the case above.
-KNOWN_FAILURES[("d64i4", "perturbed_traffic_w_handshake")] = REMATCH
-KNOWN_FAILURES[("d32i4", "perturbed_traffic_w_handshake")] = REMATCH
 SEED = 7
 # Power-up from a second random initial state: the identification case alone.
 POWER_UP_SEED = 11
-POWER_UP_REASON = ("with this random initial state an RTL concurrent assertion (the configuration "
-                   "unit's never-pending check) fails at time 0, before the first clock edge "
-                   "and before rst_ni can be driven low: the assertions are not guarded "
-                   "against the state before the first reset")
 _outcomes = {}
 
 
@@ -119,7 +88,6 @@ def test_top(build, case):
     cmn_runner.check_outcome(outcome(build), case)
 
 
-@pytest.mark.xfail(strict=True, reason=POWER_UP_REASON)
 def test_power_up_second_seed():
     cmn_runner.check_outcome(outcome("d64i4", POWER_UP_SEED, ["identification"]),
                              "identification")

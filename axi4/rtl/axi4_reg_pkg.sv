@@ -1,34 +1,20 @@
-// axi4_reg_pkg: register map of the AXI4 protocol checker bank: addresses, field positions
-// (<REGISTER>_<FIELD>_LSB and _W), command codes, interrupt causes and configuration offsets.
-// The specification's register map (doc/axi4/registers.rst) is the reference.
+// axi4_reg_pkg: register map of the AXI4 protocol checker bank beyond the common frame
+// (cmn_reg_pkg): addresses, field positions (<REGISTER>_<FIELD>_LSB and _W), the capacity
+// interrupt and configuration offsets. The specification's register map (doc/axi4/registers.rst)
+// is the reference.
 
 package axi4_reg_pkg;
 
   localparam logic [31:0] AXI4_MAGIC = 32'h4158_4934;
   localparam logic [31:0] AXI4_VERSION = 32'h0001_0000;
 
-  // Fixed registers (below 0x080)
-  localparam int unsigned REG_MAGIC = 'h000;
-  localparam int unsigned REG_VERSION = 'h001;
+  // Fixed registers of this map (below 0x080; the frame's are in cmn_reg_pkg)
   localparam int unsigned REG_PARAM_WIDTHS = 'h002;
   localparam int unsigned REG_PARAM_DATA_W = 'h003;
   localparam int unsigned REG_PARAM_COUNTS = 'h004;
   localparam int unsigned REG_PARAM_DEPTH = 'h005;
   localparam int unsigned REG_PARAM_HIST_BASE = 'h006;
   localparam int unsigned REG_PARAM_CODES = 'h007;
-  localparam int unsigned REG_COMMAND = 'h010;
-  localparam int unsigned REG_IRQ_ENABLE = 'h011;
-  localparam int unsigned REG_IRQ_PENDING = 'h012;
-  localparam int unsigned REG_STATUS = 'h020;
-  localparam int unsigned REG_HIST_VALID = 'h021;
-  localparam int unsigned REG_HIST_WPTR = 'h022;
-  localparam int unsigned REG_HIST_TRIG = 'h023;
-  localparam int unsigned REG_TIMESTAMP = 'h024;
-  localparam int unsigned REG_TIMESTAMP_HI = 'h025;
-  localparam int unsigned REG_TIME_LOAD_LO = 'h026;
-  localparam int unsigned REG_TIME_LOAD_HI = 'h027;
-  localparam int unsigned REG_COMMIT_STATUS = 'h028;
-  localparam int unsigned REG_COMMIT_COUNT = 'h029;
   localparam int unsigned REG_TRACK = 'h02A;
   localparam int unsigned REG_FAULT_STICKY_LO = 'h030;
   localparam int unsigned REG_FAULT_STICKY_HI = 'h031;
@@ -38,14 +24,8 @@ package axi4_reg_pkg;
   localparam int unsigned REG_FV_BEAT = 'h035;
   localparam int unsigned REG_FV_TIME = 'h036;
   localparam int unsigned REG_FV_TIME_HI = 'h037;
-  localparam int unsigned REG_SERR_INFO = 'h038;
-  localparam int unsigned REG_SERR_ADDR = 'h039;
-  localparam int unsigned REG_SERR_TIME = 'h03A;
-  localparam int unsigned REG_SERR_TIME_HI = 'h03B;
   localparam int unsigned REG_CAP_STICKY = 'h03C;
   localparam int unsigned REG_CAP_COUNT0 = 'h03D;  // + event, 3 events
-  localparam int unsigned REG_FAULT_COUNT0 = 'h040;  // + code, 50 codes
-  localparam int unsigned REG_FIXED_PAGE_W = 7;  // fixed registers are below 0x080
 
   // REG_PARAM_WIDTHS
   localparam int unsigned PARAM_WIDTHS_ID_W_LSB = 0;
@@ -77,42 +57,16 @@ package axi4_reg_pkg;
   localparam int unsigned PARAM_CODES_REASONS_W = 8;
   localparam int unsigned PARAM_CODES_CAP_LSB = 24;
   localparam int unsigned PARAM_CODES_CAP_W = 8;
-  // REG_COMMAND
-  localparam int unsigned COMMAND_CODE_LSB = 0;
-  localparam int unsigned COMMAND_CODE_W = 4;
-  localparam logic [3:0] CMD_COMMIT = 4'd1;
-  localparam logic [3:0] CMD_CANCEL = 4'd2;
-  localparam logic [3:0] CMD_CLEAR = 4'd3;
-  localparam logic [3:0] CMD_REARM = 4'd4;
-  localparam logic [3:0] CMD_SW_TRIGGER = 4'd5;
-  // Interrupt causes
+  // Interrupt causes: the frame's, then the capacity event
   localparam int unsigned AXI4_NUM_IRQ = 6;
-  localparam int unsigned IRQ_FAULT = 0;
-  localparam int unsigned IRQ_HIST_FROZEN = 1;
-  localparam int unsigned IRQ_COMMIT_LANDED = 2;
-  localparam int unsigned IRQ_COMMIT_REJECTED = 3;
-  localparam int unsigned IRQ_SLAVE_ERROR = 4;
   localparam int unsigned IRQ_CAPACITY = 5;
-  // REG_STATUS
-  localparam int unsigned STATUS_HIST_STATE_LSB = 0;
-  localparam int unsigned STATUS_HIST_STATE_W = 2;
-  localparam int unsigned STATUS_FAULT_LSB = 8;
-  localparam int unsigned STATUS_FV_VALID_LSB = 9;
-  localparam int unsigned STATUS_TRIG_PLACED_LSB = 10;
+  // REG_STATUS: this block's bits above the frame's
   localparam int unsigned STATUS_WR_LOST_LSB = 12;
   localparam int unsigned STATUS_RD_UNTRACKED_LSB = 13;
   localparam int unsigned STATUS_RD_STUCK_LSB = 14;
   localparam int unsigned STATUS_ARESETN_LSB = 15;
-  // REG_HIST_TRIG
-  localparam int unsigned HIST_TRIG_INDEX_LSB = 0;
-  localparam int unsigned HIST_TRIG_INDEX_W = 16;
-  localparam int unsigned HIST_TRIG_PLACED_LSB = 31;
   // REG_COMMIT_STATUS
-  localparam int unsigned COMMIT_STATUS_STATE_LSB = 0;
-  localparam int unsigned COMMIT_STATUS_STATE_W = 3;
-  localparam int unsigned COMMIT_STATUS_REASON_LSB = 8;
   localparam int unsigned COMMIT_STATUS_REASON_W = 4;
-  localparam int unsigned COMMIT_STATUS_REJECT_ERR_LSB = 16;
   // REG_TRACK
   localparam int unsigned TRACK_WRITES_LSB = 0;
   localparam int unsigned TRACK_WRITES_W = 6;
@@ -126,15 +80,8 @@ package axi4_reg_pkg;
   localparam int unsigned FV_INFO_CHANNEL_LSB = 8;
   localparam int unsigned FV_INFO_CHANNEL_W = 3;
   localparam int unsigned FV_INFO_VALID_LSB = 31;
-  // REG_SERR_INFO
-  localparam int unsigned SERR_INFO_CAUSE_LSB = 0;
-  localparam int unsigned SERR_INFO_CAUSE_W = 3;
-  localparam int unsigned SERR_INFO_COUNT_LSB = 16;
-  localparam int unsigned SERR_INFO_COUNT_W = 16;
 
-  // Configuration regions and offsets
-  localparam int unsigned REG_STAGED_BASE = 'h100;
-  localparam int unsigned REG_ACTIVE_BASE = 'h200;
+  // Configuration offsets (the regions are the frame's)
   localparam int unsigned CFG_FAULT_EN_LO = 'h00;
   localparam int unsigned CFG_FAULT_EN_HI = 'h01;
   localparam int unsigned CFG_CTRL = 'h02;

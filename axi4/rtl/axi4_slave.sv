@@ -4,6 +4,7 @@
 
 module axi4_slave
   import cmn_pkg::*;
+  import cmn_reg_pkg::*;
   import axi4_pkg::*;
   import axi4_reg_pkg::*;
 #(
@@ -87,26 +88,13 @@ module axi4_slave
   localparam int unsigned DataW = CMN_DATA_W;
   localparam int unsigned EntryWords = AX_ENTRY_WORDS;
   localparam int unsigned WordW = $clog2(EntryWords);
-  localparam int unsigned WindowWords = HIST_DEPTH * EntryWords;
-  localparam int unsigned WindowW = $clog2(WindowWords);
   localparam int unsigned HistBase = axi4_hist_base(HIST_DEPTH);
-  // The window is aligned to its own size, so its decode is one compare of the upper bits.
-  localparam logic [AddrW-1:0] HistUpper = AddrW'(HistBase >> WindowW);
-  localparam int unsigned CfgOffW = 8;  // a region is 0x100 words
-  localparam logic [AddrW-1:0] CfgStagedUpper = AddrW'(REG_STAGED_BASE >> CfgOffW);
-  localparam logic [AddrW-1:0] CfgActiveUpper = AddrW'(REG_ACTIVE_BASE >> CfgOffW);
-  localparam int unsigned CfgCopyBit = $clog2(REG_ACTIVE_BASE);
+  localparam int unsigned CfgOffW = $clog2(REG_CFG_REGION_WORDS);
   localparam int unsigned FixedOffW = REG_FIXED_PAGE_W;
   localparam int unsigned BusSize = $clog2(DATA_W / 8);
   localparam int unsigned StickyLoW = 32;
   localparam int unsigned StickyHiW = AX_NUM_FAULTS - StickyLoW;
 
-  if ((HIST_DEPTH & (HIST_DEPTH - 1)) != 0 || HIST_DEPTH < 2) begin : gen_bad_depth
-    $fatal(1, "axi4_slave: HIST_DEPTH must be a power of two of at least 2");
-  end
-  if ((64'(HistBase) * 64'd2) > (64'd1 << AddrW)) begin : gen_bad_window
-    $fatal(1, "axi4_slave: the history window does not fit the register address space");
-  end
   if (StickyHiW != CFG_FAULT_EN_HI_W) begin : gen_bad_split
     $fatal(1, "axi4_slave: the fault codes must split into 32 and 18 bits");
   end
@@ -238,16 +226,11 @@ module axi4_slave
   logic                 low_page;
   logic [FixedOffW-1:0] fixed_off;
   logic                 fixed_known;
-  logic                 fixed_hit;
   logic                 fixed_wr_ok;
-  logic [         31:0] ts_hi_q;
-  logic [         31:0] fv_hi_q;
-  logic [         31:0] serr_hi_q;
-  logic [         31:0] load_lo_q;
-
-  assign low_page  = (s1_addr >> FixedOffW) == '0;
-  assign fixed_off = s1_addr[FixedOffW-1:0];
-  assign fixed_hit = low_page && fixed_known;
+  logic [         31:0] ts_hi;
+  logic [         31:0] fv_hi;
+  logic [         31:0] serr_hi;
+  logic [         31:0] load_lo;
 
   always_comb begin
     fixed_known = 1'b1;
@@ -313,10 +296,10 @@ module axi4_slave
         fixed_value[HIST_TRIG_PLACED_LSB] = hist_trig_placed_i;
       end
       FixedOffW'(REG_TIMESTAMP): fixed_value = time_i[31:0];
-      FixedOffW'(REG_TIMESTAMP_HI): fixed_value = ts_hi_q;
+      FixedOffW'(REG_TIMESTAMP_HI): fixed_value = ts_hi;
       FixedOffW'(REG_TIME_LOAD_LO): begin
         fixed_wr_ok = 1'b1;
-        fixed_value = load_lo_q;
+        fixed_value = load_lo;
       end
       FixedOffW'(REG_TIME_LOAD_HI): fixed_wr_ok = 1'b1;
       FixedOffW'(REG_COMMIT_STATUS): begin
@@ -347,14 +330,14 @@ module axi4_slave
       FixedOffW'(REG_FV_ADDR): fixed_value = fv_i.addr;
       FixedOffW'(REG_FV_BEAT): fixed_value[AX_LEN_W-1:0] = fv_i.beat;
       FixedOffW'(REG_FV_TIME): fixed_value = fv_time_i[31:0];
-      FixedOffW'(REG_FV_TIME_HI): fixed_value = fv_hi_q;
+      FixedOffW'(REG_FV_TIME_HI): fixed_value = fv_hi;
       FixedOffW'(REG_SERR_INFO): begin
         fixed_value[SERR_INFO_CAUSE_LSB+:SERR_INFO_CAUSE_W] = serr_cause;
         fixed_value[SERR_INFO_COUNT_LSB+:SERR_INFO_COUNT_W] = serr_count;
       end
       FixedOffW'(REG_SERR_ADDR): fixed_value[AddrW-1:0] = serr_addr;
       FixedOffW'(REG_SERR_TIME): fixed_value = serr_time[31:0];
-      FixedOffW'(REG_SERR_TIME_HI): fixed_value = serr_hi_q;
+      FixedOffW'(REG_SERR_TIME_HI): fixed_value = serr_hi;
       FixedOffW'(REG_CAP_STICKY): begin
         fixed_wr_ok = 1'b1;
         fixed_value[AX_NUM_CAP-1:0] = cap_sticky_i;
@@ -377,100 +360,60 @@ module axi4_slave
     endcase
   end
 
-  // Configuration regions and the history window.
-  logic               cfg_staged_hit;
-  logic               cfg_active_hit;
+  // Region decode and error causes.
+  logic               cfg_copy_active;
   logic [CfgOffW-1:0] cfg_offset;
-  logic               hist_hit;
-  logic               hist_running;
-  logic               hist_in_range;
   logic [   PosW-1:0] hist_index;
+  logic               wr_staged;
 
-  assign cfg_offset = s1_addr[CfgOffW-1:0];
-  assign cfg_staged_hit = (s1_addr >> CfgOffW) == CfgStagedUpper && cfg_offset_mapped(cfg_offset);
-  assign cfg_active_hit = (s1_addr >> CfgOffW) == CfgActiveUpper && cfg_offset_mapped(cfg_offset);
-  assign cfg_hit = cfg_staged_hit || cfg_active_hit;
-  // The two regions differ in one address bit, so one layout decode serves both.
-  assign cfg_value = cfg_read(s1_addr[CfgCopyBit] ? active_i : staged_i, cfg_offset);
+  cmn_reg_decode #(
+      .ADDR_W     (AddrW),
+      .HIST_DEPTH (HIST_DEPTH),
+      .ENTRY_WORDS(EntryWords),
+      .HIST_BASE  (HistBase)
+  ) u_decode (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .s1_read_i        (s1_read),
+      .s1_write_i       (s1_write),
+      .s1_addr_i        (s1_addr),
+      .fixed_known_i    (fixed_known),
+      .fixed_wr_ok_i    (fixed_wr_ok),
+      .cmd_code_i       (s1_wdata[COMMAND_CODE_LSB+:COMMAND_CODE_W]),
+      .cfg_mapped_i     (cfg_offset_mapped(cfg_offset)),
+      .commit_pending_i (commit_pending_i),
+      .hist_state_i     (hist_state_i),
+      .hist_valid_i     (hist_valid_i),
+      .low_page_o       (low_page),
+      .fixed_off_o      (fixed_off),
+      .cmd_commit_o     (cmd_commit_o),
+      .cmd_cancel_o     (cmd_cancel_o),
+      .cmd_clear_o      (cmd_clear_o),
+      .cmd_rearm_o      (cmd_rearm_o),
+      .cmd_sw_trig_o    (cmd_sw_trig_o),
+      .irq_enable_we_o  (irq_enable_we),
+      .irq_pending_we_o (irq_pending_we),
+      .cfg_offset_o     (cfg_offset),
+      .cfg_copy_active_o(cfg_copy_active),
+      .cfg_hit_o        (cfg_hit),
+      .hist_index_o     (hist_index),
+      .hist_word_o      (hist_word),
+      .rd_cause_o       (rd_cause),
+      .rd_hist_o        (rd_hist),
+      .wr_cause_o       (wr_cause),
+      .wr_staged_o      (wr_staged)
+  );
 
-  assign hist_hit = (s1_addr >> WindowW) == HistUpper;
-  assign hist_index = s1_addr[WindowW-1:WordW];
-  assign hist_word = s1_addr[WordW-1:0];
-  assign hist_running = hist_state_i != CMN_HIST_FROZEN;
-  assign hist_in_range = (PosW + 1)'(hist_index) < hist_valid_i;
+  assign cfg_value = cfg_read(cfg_copy_active ? active_i : staged_i, cfg_offset);
 
-  // Read outcome: a running history is reported before the range.
-  always_comb begin
-    rd_cause = CMN_SERR_NONE;
-    rd_hist  = 1'b0;
-    if (fixed_hit || cfg_hit) begin
-      rd_cause = CMN_SERR_NONE;
-    end else if (hist_hit) begin
-      if (hist_running) begin
-        rd_cause = CMN_SERR_RD_HIST_RUNNING;
-      end else if (!hist_in_range) begin
-        rd_cause = CMN_SERR_RD_HIST_RANGE;
-      end else begin
-        rd_hist = 1'b1;
-      end
-    end else begin
-      rd_cause = CMN_SERR_RD_UNMAPPED;
-    end
-  end
+  // Writes of this map's own registers; the write's error cause comes from the decode.
+  logic wr_sticky_lo;
+  logic wr_sticky_hi;
+  logic wr_cap_sticky;
 
-  // Write outcome: one action or one error.
-  logic                      wr_command;
-  logic                      wr_sticky_lo;
-  logic                      wr_sticky_hi;
-  logic                      wr_cap_sticky;
-  logic                      wr_load_lo;
-  logic                      wr_load_hi;
-  logic                      wr_staged;
-  logic                      cmd_code_bad;
-  logic [COMMAND_CODE_W-1:0] cmd_code;
-
-  assign cmd_code = s1_wdata[COMMAND_CODE_LSB+:COMMAND_CODE_W];
-  assign wr_command = low_page && (fixed_off == FixedOffW'(REG_COMMAND));
-  assign irq_enable_we = low_page && (fixed_off == FixedOffW'(REG_IRQ_ENABLE));
-  assign irq_pending_we = low_page && (fixed_off == FixedOffW'(REG_IRQ_PENDING));
-  assign wr_sticky_lo = low_page && (fixed_off == FixedOffW'(REG_FAULT_STICKY_LO));
-  assign wr_sticky_hi = low_page && (fixed_off == FixedOffW'(REG_FAULT_STICKY_HI));
+  assign wr_sticky_lo  = low_page && (fixed_off == FixedOffW'(REG_FAULT_STICKY_LO));
+  assign wr_sticky_hi  = low_page && (fixed_off == FixedOffW'(REG_FAULT_STICKY_HI));
   assign wr_cap_sticky = low_page && (fixed_off == FixedOffW'(REG_CAP_STICKY));
-  assign wr_load_lo = low_page && (fixed_off == FixedOffW'(REG_TIME_LOAD_LO));
-  assign wr_load_hi = low_page && (fixed_off == FixedOffW'(REG_TIME_LOAD_HI));
-  // Codes 0 and 6..15 name no command.
-  assign cmd_code_bad = (cmd_code < CMD_COMMIT) || (cmd_code > CMD_SW_TRIGGER);
-
-  always_comb begin
-    wr_cause  = CMN_SERR_NONE;
-    wr_staged = 1'b0;
-    if (fixed_hit) begin
-      if (!fixed_wr_ok) begin
-        wr_cause = CMN_SERR_WR_READ_ONLY;
-      end else if (wr_command && cmd_code_bad) begin
-        wr_cause = CMN_SERR_WR_BAD_COMMAND;
-      end
-    end else if (cfg_staged_hit) begin
-      if (commit_pending_i) begin
-        wr_cause = CMN_SERR_WR_STAGED_LOCKED;
-      end else begin
-        wr_staged = 1'b1;
-      end
-    end else if (cfg_active_hit || hist_hit) begin
-      wr_cause = CMN_SERR_WR_READ_ONLY;
-    end else begin
-      wr_cause = CMN_SERR_WR_UNMAPPED;
-    end
-  end
-
-  logic s1_cmd;
-
-  assign s1_cmd = s1_write && wr_command && !cmd_code_bad;
-  assign cmd_commit_o = s1_cmd && cmd_code == CMD_COMMIT;
-  assign cmd_cancel_o = s1_cmd && cmd_code == CMD_CANCEL;
-  assign cmd_clear_o = s1_cmd && cmd_code == CMD_CLEAR;
-  assign cmd_rearm_o = s1_cmd && cmd_code == CMD_REARM;
-  assign cmd_sw_trig_o = s1_cmd && cmd_code == CMD_SW_TRIGGER;
 
   always_comb begin
     sticky_clr_o = '0;
@@ -482,50 +425,37 @@ module axi4_slave
     end
   end
 
-  assign cap_sticky_clr_o  = (s1_write && wr_cap_sticky) ? s1_wdata[AX_NUM_CAP-1:0] : '0;
+  assign cap_sticky_clr_o = (s1_write && wr_cap_sticky) ? s1_wdata[AX_NUM_CAP-1:0] : '0;
 
-  assign stg_we_o          = s1_write && wr_staged;
-  assign stg_cfg_o         = cfg_merge(staged_i, cfg_offset, s1_wdata);
+  assign stg_we_o         = s1_write && wr_staged;
+  assign stg_cfg_o        = cfg_merge(staged_i, cfg_offset, s1_wdata);
 
-  assign hist_rd_req_o     = s1_read && rd_hist;
-  assign hist_rd_index_o   = hist_index;
+  assign hist_rd_req_o    = s1_read && rd_hist;
+  assign hist_rd_index_o  = hist_index;
 
-  // Time base load: the high word's write loads both words at the end of its S1 cycle.
-  assign time_load_o       = s1_write && wr_load_hi;
-  assign time_load_value_o = {s1_wdata[31:0], load_lo_q};
-
-  // -------------------------------------------------------------------------------------------
-  // Load register and high-word latches: a low-word read copies the high word of its cycle.
-  // -------------------------------------------------------------------------------------------
-  logic rd_ts_lo;
-  logic rd_fv_lo;
-  logic rd_serr_lo;
-
-  assign rd_ts_lo   = s1_read && low_page && (fixed_off == FixedOffW'(REG_TIMESTAMP));
-  assign rd_fv_lo   = s1_read && low_page && (fixed_off == FixedOffW'(REG_FV_TIME));
-  assign rd_serr_lo = s1_read && low_page && (fixed_off == FixedOffW'(REG_SERR_TIME));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      load_lo_q <= '0;
-      ts_hi_q   <= '0;
-      fv_hi_q   <= '0;
-      serr_hi_q <= '0;
-    end else begin
-      if (s1_write && wr_load_lo) begin
-        load_lo_q <= s1_wdata[31:0];
-      end
-      if (rd_ts_lo) begin
-        ts_hi_q <= time_i[63:32];
-      end
-      if (rd_fv_lo) begin
-        fv_hi_q <= fv_time_i[63:32];
-      end
-      if (rd_serr_lo) begin
-        serr_hi_q <= serr_time[63:32];
-      end
-    end
-  end
+  // -----------------------------------------------------------------------------------------
+  // Load register and high-word latches of the 64-bit values
+  // -----------------------------------------------------------------------------------------
+  cmn_time_regs #(
+      .FV_TIME_OFF(REG_FV_TIME)
+  ) u_time_regs (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .s1_read_i        (s1_read),
+      .s1_write_i       (s1_write),
+      .low_page_i       (low_page),
+      .fixed_off_i      (fixed_off),
+      .s1_wdata_i       (s1_wdata),
+      .time_hi_i        (time_i[63:32]),
+      .fv_time_hi_i     (fv_time_i[63:32]),
+      .serr_time_hi_i   (serr_time[63:32]),
+      .ts_hi_o          (ts_hi),
+      .fv_hi_o          (fv_hi),
+      .serr_hi_o        (serr_hi),
+      .load_lo_o        (load_lo),
+      .time_load_o      (time_load_o),
+      .time_load_value_o(time_load_value_o)
+  );
 
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
@@ -549,20 +479,13 @@ module axi4_slave
         hist_rd_req_o
       }
   ));
-  // Capture and readout never share the RAM port; reads only of held entries.
-  a_no_read_while_running :
-  assert property (hist_rd_req_o |-> hist_state_i == CMN_HIST_FROZEN);
-  a_read_in_range :
-  assert property (hist_rd_req_o |-> (PosW + 1)'(hist_rd_index_o) < hist_valid_i);
   // A dropped write acts on nothing; an error is logged by the front end.
   a_bad_write_no_action :
-  assert property (s1_write && wr_cause != CMN_SERR_NONE |-> !stg_we_o && !s1_cmd &&
+  assert property (s1_write && wr_cause != CMN_SERR_NONE |-> !stg_we_o &&
                    sticky_clr_o == '0 && cap_sticky_clr_o == '0 && !time_load_o);
   a_error_event :
   assert property (serr_event == ((s1_read && rd_cause != CMN_SERR_NONE) ||
                                   (s1_write && wr_cause != CMN_SERR_NONE)));
-  a_no_staged_write_while_pending :
-  assert property (stg_we_o |-> !commit_pending_i);
   // verilator lint_on SYNCASYNCNET
 `endif
 

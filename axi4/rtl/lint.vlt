@@ -6,3 +6,4 @@
 lint_off -rule UNUSEDPARAM -file "*/axi4_reg_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/axi4_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/cmn_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*/cmn_reg_pkg.sv"

@@ -1,6 +1,6 @@
-// ddr3_reg_pkg: register map of the DDR3 command-timing checker: addresses, field positions
-// (<REGISTER>_<FIELD>_LSB and _W), command codes, interrupt causes and configuration reason
-// codes. The specification's register map (doc/ddr3/registers.rst) is the reference.
+// ddr3_reg_pkg: register map of the DDR3 command-timing checker beyond the common frame
+// (cmn_reg_pkg): addresses, field positions (<REGISTER>_<FIELD>_LSB and _W) and configuration
+// reason codes. The specification's register map (doc/ddr3/registers.rst) is the reference.
 
 package ddr3_reg_pkg;
 
@@ -12,39 +12,18 @@ package ddr3_reg_pkg;
   localparam int unsigned DDR3_NUM_REASONS = 29;
 
   // -------------------------------------------------------------------------------------------
-  // Fixed registers (low page 0x000-0x07F)
+  // Fixed registers of this map (low page 0x000-0x07F; the frame's are in cmn_reg_pkg)
   // -------------------------------------------------------------------------------------------
-  localparam int unsigned REG_MAGIC = 'h000;
-  localparam int unsigned REG_VERSION = 'h001;
   localparam int unsigned REG_PARAM = 'h002;
   localparam int unsigned REG_PARAM_DEPTH = 'h003;
   localparam int unsigned REG_PARAM_HIST_BASE = 'h004;
   localparam int unsigned REG_PARAM_CODES = 'h005;
-  localparam int unsigned REG_COMMAND = 'h010;
-  localparam int unsigned REG_IRQ_ENABLE = 'h011;
-  localparam int unsigned REG_IRQ_PENDING = 'h012;
-  localparam int unsigned REG_STATUS = 'h020;
-  localparam int unsigned REG_HIST_VALID = 'h021;
-  localparam int unsigned REG_HIST_WPTR = 'h022;
-  localparam int unsigned REG_HIST_TRIG = 'h023;
-  localparam int unsigned REG_TIMESTAMP = 'h024;
-  localparam int unsigned REG_TIMESTAMP_HI = 'h025;
-  localparam int unsigned REG_TIME_LOAD_LO = 'h026;
-  localparam int unsigned REG_TIME_LOAD_HI = 'h027;
-  localparam int unsigned REG_COMMIT_STATUS = 'h028;
-  localparam int unsigned REG_COMMIT_COUNT = 'h029;
   localparam int unsigned REG_FAULT_STICKY = 'h030;
   localparam int unsigned REG_FV_INFO = 'h031;
   localparam int unsigned REG_FV_ADDR = 'h032;
   localparam int unsigned REG_FV_SHORTFALL = 'h033;
   localparam int unsigned REG_FV_TIME = 'h034;
   localparam int unsigned REG_FV_TIME_HI = 'h035;
-  localparam int unsigned REG_SERR_INFO = 'h038;
-  localparam int unsigned REG_SERR_ADDR = 'h039;
-  localparam int unsigned REG_SERR_TIME = 'h03A;
-  localparam int unsigned REG_SERR_TIME_HI = 'h03B;
-  localparam int unsigned REG_FAULT_COUNT0 = 'h040;  // REG_FAULT_COUNT0 + code, 24 codes
-  localparam int unsigned REG_FIXED_PAGE_W = 7;  // fixed registers are below 0x080
 
   // REG_PARAM
   localparam int unsigned PARAM_PHASES_LSB = 0;
@@ -62,44 +41,12 @@ package ddr3_reg_pkg;
   localparam int unsigned PARAM_CODES_CNT_W_W = 8;
   localparam int unsigned PARAM_CODES_REASONS_LSB = 16;
   localparam int unsigned PARAM_CODES_REASONS_W = 8;
-  // REG_COMMAND
-  localparam int unsigned COMMAND_CODE_LSB = 0;
-  localparam int unsigned COMMAND_CODE_W = 4;
-  localparam logic [3:0] CMD_COMMIT = 4'd1;
-  localparam logic [3:0] CMD_CANCEL = 4'd2;
-  localparam logic [3:0] CMD_CLEAR = 4'd3;
-  localparam logic [3:0] CMD_REARM = 4'd4;
-  localparam logic [3:0] CMD_SW_TRIGGER = 4'd5;
-  // REG_IRQ_ENABLE, REG_IRQ_PENDING: interrupt causes
+  // REG_IRQ_ENABLE, REG_IRQ_PENDING: the frame's causes only
   localparam int unsigned IRQ_LSB = 0;
   localparam int unsigned IRQ_W = 5;
   localparam int unsigned DDR3_NUM_IRQ = 5;
-  localparam int unsigned IRQ_FAULT = 0;
-  localparam int unsigned IRQ_HIST_FROZEN = 1;
-  localparam int unsigned IRQ_COMMIT_LANDED = 2;
-  localparam int unsigned IRQ_COMMIT_REJECTED = 3;
-  localparam int unsigned IRQ_SLAVE_ERROR = 4;
-  // REG_STATUS
-  localparam int unsigned STATUS_HIST_STATE_LSB = 0;
-  localparam int unsigned STATUS_HIST_STATE_W = 2;
-  localparam int unsigned STATUS_FAULT_LSB = 8;
-  localparam int unsigned STATUS_FAULT_W = 1;
-  localparam int unsigned STATUS_FV_VALID_LSB = 9;
-  localparam int unsigned STATUS_FV_VALID_W = 1;
-  localparam int unsigned STATUS_TRIG_PLACED_LSB = 10;
-  localparam int unsigned STATUS_TRIG_PLACED_W = 1;
-  // REG_HIST_TRIG
-  localparam int unsigned HIST_TRIG_INDEX_LSB = 0;
-  localparam int unsigned HIST_TRIG_INDEX_W = 16;
-  localparam int unsigned HIST_TRIG_PLACED_LSB = 31;
-  localparam int unsigned HIST_TRIG_PLACED_W = 1;
   // REG_COMMIT_STATUS
-  localparam int unsigned COMMIT_STATUS_STATE_LSB = 0;
-  localparam int unsigned COMMIT_STATUS_STATE_W = 3;
-  localparam int unsigned COMMIT_STATUS_REASON_LSB = 8;
   localparam int unsigned COMMIT_STATUS_REASON_W = 6;
-  localparam int unsigned COMMIT_STATUS_REJECT_ERR_LSB = 16;
-  localparam int unsigned COMMIT_STATUS_REJECT_ERR_W = 1;
   // REG_COMMIT_COUNT, REG_FAULT_COUNTk
   localparam int unsigned COUNT_LSB = 0;
   localparam int unsigned COUNT_W = 16;
@@ -124,20 +71,13 @@ package ddr3_reg_pkg;
   localparam int unsigned FV_ADDR_W = 16;
   localparam int unsigned FV_SHORTFALL_LSB = 0;
   localparam int unsigned FV_SHORTFALL_W = 16;
-  // REG_SERR_INFO, REG_SERR_ADDR
-  localparam int unsigned SERR_INFO_CAUSE_LSB = 0;
-  localparam int unsigned SERR_INFO_CAUSE_W = 3;
-  localparam int unsigned SERR_INFO_COUNT_LSB = 16;
-  localparam int unsigned SERR_INFO_COUNT_W = 16;
+  // REG_SERR_ADDR
   localparam int unsigned SERR_ADDR_LSB = 0;
   localparam int unsigned SERR_ADDR_W = 16;
 
   // -------------------------------------------------------------------------------------------
   // Configuration regions: staged and active copies, same layout
   // -------------------------------------------------------------------------------------------
-  localparam int unsigned REG_CFG_STAGED_BASE = 'h100;
-  localparam int unsigned REG_CFG_ACTIVE_BASE = 'h200;
-  localparam int unsigned REG_CFG_REGION_WORDS = 'h100;
   localparam int unsigned CFG_FAULT_EN = 'h00;
   localparam int unsigned CFG_CTRL = 'h01;
   localparam int unsigned CFG_MODE = 'h02;

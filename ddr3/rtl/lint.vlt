@@ -6,3 +6,4 @@
 lint_off -rule UNUSEDPARAM -file "*/ddr3_reg_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/ddr3_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/cmn_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*/cmn_reg_pkg.sv"

@@ -161,7 +161,8 @@ status          ``axi4/rtl/axi4_status.sv``      E/W registers, ``trig_o``, comm
                                                  for faults and one for capacity events
 history         ``axi4/rtl/axi4_hist.sv``        common history ring of handshake cycles
 configuration   ``axi4/rtl/axi4_cfg.sv``         common shadow, validated COMMIT
-slave           ``axi4/rtl/axi4_slave.sv``       register map on the common front end
+slave           ``axi4/rtl/axi4_slave.sv``       register map on the common front end,
+                                                 decode and time registers
 top             ``axi4/rtl/axi4_checker.sv``     wiring, parameter checks
 =============== ================================ =============================================
 

@@ -6,8 +6,9 @@ Word addresses on the register port (``cmn_reg_front``): 16-bit word address, 32
 :doc:`../errors`). Reserved bits read 0 and are ignored on write. Access RO, RW, W1C, WO
 (reads return 0 without error). Any other address is unmapped: a read returns ``err``
 (``RD_UNMAPPED``), a write is dropped (``WR_UNMAPPED``). A value is taken in the read's S1
-cycle. Field positions are named in ``axi4_pkg`` (``<REGISTER>_<FIELD>_LSB`` and ``_W``,
-addresses ``REG_*``, configuration offsets ``CFG_*``).
+cycle. Field positions are named in ``axi4_reg_pkg`` (``<REGISTER>_<FIELD>_LSB`` and ``_W``,
+addresses ``REG_*``, configuration offsets ``CFG_*``), those of the frame every instrument
+shares in ``cmn_reg_pkg`` (:doc:`../common/index`).
 
 ======= ==================== ==== ===========================================================
 addr    name                 acc  content

@@ -18,6 +18,12 @@ file                   module                  does
 ``cmn_reg_front.sv``   ``cmn_reg_front``       register port front end: grant, request
                                                flops, S1 hand-off, read pipeline, error log,
                                                interrupts
+``cmn_reg_pkg.sv``     package ``cmn_reg_pkg`` the register frame: offsets and fields of
+                                               the fixed registers every map shares
+``cmn_reg_decode.sv``  ``cmn_reg_decode``      S1 region decode, read and write error
+                                               causes, commands
+``cmn_time_regs.sv``   ``cmn_time_regs``       time-base load register, high-word latches
+                                               of the 64-bit values
 ``cmn_status_bank.sv`` ``cmn_status_bank``     per-code enables, sticky bits, counters,
                                                first-violation record, fault pin
 ``cmn_cfg_shadow.sv``  ``cmn_cfg_shadow``      staged and active configuration, COMMIT
@@ -114,6 +120,117 @@ port                    dir  type                   meaning
 Parameters: ``ADDR_W`` (up to 32), ``DATA_W`` (32), ``ID_W``, ``NUM_IRQ``,
 ``IRQ_SLAVE_ERROR``, ``RAM_WORDS`` (a power of two; ``WORD_W`` is its log2, at least 1),
 ``slv_req_t``, ``slv_rsp_t``; field widths are checked against the types at elaboration.
+
+Register frame (``cmn_reg_pkg``)
+--------------------------------
+
+The fixed registers that have one offset and one meaning in every instrument's map, so the
+decode below and each block's map share one definition. A block's own package
+(``ddr3_reg_pkg``, ``axi4_reg_pkg``) adds its parameter words, sticky and counter
+registers, first-violation record, configuration layout and history window.
+
+======= ===================== ================================================================
+offset  register              fields named in the package
+======= ===================== ================================================================
+0x000   REG_MAGIC             block's magic word
+0x001   REG_VERSION           block's version
+0x010   REG_COMMAND           ``COMMAND_CODE`` [3:0]: 1 COMMIT, 2 CANCEL, 3 CLEAR, 4 REARM,
+                              5 SW_TRIGGER; other codes are ``WR_BAD_COMMAND``
+0x011   REG_IRQ_ENABLE        enables of the causes of REG_IRQ_PENDING
+0x012   REG_IRQ_PENDING       causes from bit 0: FAULT, HIST_FROZEN, COMMIT_LANDED,
+                              COMMIT_REJECTED, SLAVE_ERROR; a block adds its own above
+0x020   REG_STATUS            ``HIST_STATE`` [1:0], ``FAULT`` 8, ``FV_VALID`` 9,
+                              ``TRIG_PLACED`` 10; a block adds its own bits above
+0x021   REG_HIST_VALID        entries held
+0x022   REG_HIST_WPTR         next position written
+0x023   REG_HIST_TRIG         ``INDEX`` [15:0], ``PLACED`` 31
+0x024   REG_TIMESTAMP         time, low word (latches the high word)
+0x025   REG_TIMESTAMP_HI      latched high word
+0x026   REG_TIME_LOAD_LO      load register, low word
+0x027   REG_TIME_LOAD_HI      writing it loads the time base with both words
+0x028   REG_COMMIT_STATUS     ``STATE`` [2:0], ``REASON`` from bit 8 (the block's width),
+                              ``REJECT_ERR`` 16
+0x029   REG_COMMIT_COUNT      landed commits
+0x038   REG_SERR_INFO         ``CAUSE`` [2:0], ``COUNT`` [31:16]
+0x039   REG_SERR_ADDR         first bad address
+0x03A   REG_SERR_TIME         its time, low word (latches the high word)
+0x03B   REG_SERR_TIME_HI      latched high word
+0x040   REG_FAULT_COUNT0      counter of fault code k at 0x040 + k
+0x100   REG_CFG_STAGED_BASE   staged configuration, 0x100 words (``REG_CFG_REGION_WORDS``)
+0x200   REG_CFG_ACTIVE_BASE   active configuration, the same layout, read-only
+======= ===================== ================================================================
+
+The fixed registers are below 0x080 (``REG_FIXED_PAGE_W`` = 7).
+
+Register decode (``cmn_reg_decode``)
+------------------------------------
+
+The S1 decode of a register map, combinational, between the front end's ``s1_*`` flops and
+its ``rd_cause_i``/``wr_cause_i`` inputs. The address falls in one of four regions:
+
+================ ============================================ ===============================
+region           hit                                          mapped words
+================ ============================================ ===============================
+fixed            address below 0x080                          the block's ``fixed_known_i``
+staged config    0x100 to 0x1FF                               the block's ``cfg_mapped_i``
+active config    0x200 to 0x2FF                               the same offsets, read-only
+history window   ``HIST_BASE`` to ``HIST_BASE`` +             every word; entry ``index``,
+                 ``HIST_DEPTH * ENTRY_WORDS`` - 1             word ``word`` of the entry
+================ ============================================ ===============================
+
+The block decodes the fields of its own registers (``fixed_known_i``, ``fixed_wr_ok_i``,
+``cfg_mapped_i`` from ``fixed_off_o`` and ``cfg_offset_o``) and reads its values itself;
+the two configuration regions differ in the address bit of ``REG_CFG_ACTIVE_BASE``, and
+``cfg_copy_active_o`` (that bit, a request flop) selects the copy, so one layout decode
+serves both. Error causes, one per request:
+
+* read: a mapped fixed or configuration word is good; in the history window a running
+  history is ``RD_HIST_RUNNING`` before an index at or above the valid count is
+  ``RD_HIST_RANGE``, else ``rd_hist_o`` (a RAM read); anything else is ``RD_UNMAPPED``.
+* write: a fixed register that is not writable is ``WR_READ_ONLY``, a command code outside
+  1 to 5 ``WR_BAD_COMMAND``; a staged word while a commit is pending ``WR_STAGED_LOCKED``,
+  else ``wr_staged_o``; an active word or the window ``WR_READ_ONLY``; anything else
+  ``WR_UNMAPPED``.
+
+A good write of REG_COMMAND raises one of ``cmd_commit_o``, ``cmd_cancel_o``,
+``cmd_clear_o``, ``cmd_rearm_o``, ``cmd_sw_trig_o`` in its S1 cycle; ``irq_enable_we_o``
+and ``irq_pending_we_o`` are the address decodes of the two interrupt registers for the
+front end. Parameters: ``ADDR_W``, ``HIST_DEPTH`` and ``ENTRY_WORDS`` (powers of two of
+at least 2), ``HIST_BASE`` (aligned to the window; the window must fit the address space);
+others stop elaboration. Each region's hit is one compare of the address bits above it. Assertions: a RAM read only while FROZEN and below the valid count, no staged
+write while pending, no command from a write with an error cause.
+
+Time registers (``cmn_time_regs``)
+----------------------------------
+
+The load register and the high-word latches of :doc:`../timebase` for the three 64-bit
+values of the frame: the time base (REG_TIMESTAMP), the first-violation time (at the
+block's ``FV_TIME_OFF``, its high word at the next offset) and the slave error log's time
+(REG_SERR_TIME). A read of a low word in S1 copies the value's high word of that same cycle
+into its latch, so a low then high read pair returns one 64-bit value; each latch is reset
+to 0 and written only by its low word's read. A write of REG_TIME_LOAD_LO holds the low
+word; a write of REG_TIME_LOAD_HI raises ``time_load_o`` in its S1 cycle with
+``time_load_value_o`` = {written word, held low word}, and the time base takes the value at
+the end of that cycle. All outputs but ``time_load_o`` and ``time_load_value_o`` are flops.
+
+======================= ==== ============= ==================================================
+port                    dir  type          meaning
+======================= ==== ============= ==================================================
+``s1_read_i``           in   logic         S1 a read (front end)
+``s1_write_i``          in   logic         S1 a write
+``low_page_i``          in   logic         S1 the address is in the fixed page
+``fixed_off_i``         in   [6:0]         S1 its offset
+``s1_wdata_i``          in   [31:0]        S1 write data
+``time_hi_i``           in   [31:0]        high word of the time base
+``fv_time_hi_i``        in   [31:0]        high word of the first-violation time
+``serr_time_hi_i``      in   [31:0]        high word of the error log's time
+``ts_hi_o``             out  [31:0]        F latched high words, read by the block at
+``fv_hi_o``             out  [31:0]        F the high-word offsets
+``serr_hi_o``           out  [31:0]        F
+``load_lo_o``           out  [31:0]        F load register, low word (read back)
+``time_load_o``         out  logic         S1 load the time base
+``time_load_value_o``   out  [63:0]        S1 the value loaded
+======================= ==== ============= ==================================================
 
 Status bank (``cmn_status_bank``)
 ---------------------------------

@@ -111,7 +111,8 @@ history             ``ddr3/rtl/ddr3_hist.sv``                    common history 
 configuration       ``ddr3/rtl/ddr3_cfg.sv``                     common staged/active shadow,
                                                                  validation of limits
 slave               ``ddr3/rtl/ddr3_slave.sv``                   register map on the common
-                                                                 register front end
+                                                                 register front end, decode
+                                                                 and time registers
 top                 ``ddr3/rtl/ddr3_timing_checker.sv``          wiring, parameter checks
 =================== ============================================ ==============================
 

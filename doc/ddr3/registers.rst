@@ -8,7 +8,8 @@ Access: RO, RW, W1C, WO (reads return 0 without error). Any other address is unm
 read returns ``err`` (``RD_UNMAPPED``), a write is dropped (``WR_UNMAPPED``). A register's
 value is taken in the read's S1 cycle. Every field position is named in
 ``ddr3_reg_pkg`` (``<REGISTER>_<FIELD>_LSB`` and ``_W``; register addresses ``REG_*``,
-configuration offsets ``CFG_*``).
+configuration offsets ``CFG_*``), those of the frame every instrument shares in
+``cmn_reg_pkg`` (:doc:`../common/index`).
 
 Identification, parameters, commands
 ------------------------------------

@@ -66,8 +66,12 @@ change with its kind (fall, PDX, SRX); refresh gap (REF or SRX).
 Rules
 -----
 
-"Bus command" is an executed bus command; PDE is a CKE fall without REF to the rank. BL/2 is
-4 for BL8 and 2 for a BC4 burst (fixed or by A12). Limits are the configuration's, in nCK;
+"Bus command" is an executed bus command; PDE is a CKE fall without REF to the rank. BL/2, the
+burst term of the turnaround and recovery rules, is 2 only when the rank's MR0 selects BC4
+fixed; it is 4 for BL8 and for on-the-fly bursts whether A12 chops them or not, because the
+standard times an on-the-fly BC4 as a BL8 (section 4.13 "READ to WRITE" and section 4.14
+"WRITE to READ" and "WRITE to PRECHARGE": the BC4 (OTF) rows share the BL8 values; only BC4
+set by MRS uses the shorter ones). Limits are the configuration's, in nCK;
 AL, CL, CWL, WL, RL and nWR the rank's tracked mode (:doc:`decode`).
 
 ========================= ============================================ ================================= ==========================================
@@ -122,14 +126,19 @@ Notes:
   the burst term 4 nCK for BL8 and BC4 alike (section 4.13, "READ to PRECHARGE").
 * The latest event of a class dominates: with tCCD of 4 nCK met, an earlier write's burst
   ends no later than the latest one's, so only the latest event's ``bc4`` is kept.
-* The standard groups BC4 on the fly with BL8 in some turnaround figures; here every BC4
-  burst counts 2 nCK, the shorter (never falsely alarming) reading.
+* A burst chopped on the fly (A12 low) still counts 4 nCK in every turnaround and recovery
+  rule; ``bc4`` in the decoded command and the history says what the controller asked for.
+  The latest event of a class keeps its burst term (2 or 4) with it.
 * The tRAS lockout of an auto-precharge (the internal precharge waits for tRAS) is covered
   by tRC at the next ACT.
 * tZQinit applies to the first ZQCL after a DRAM reset seen by the checker; after ``rst_ni``
   alone a ZQCL counts as tZQoper.
-* The refresh gap is armed by the first REF or SRX after a reset, held in self-refresh, and
-  faults once per gap, in the slot where the gap first exceeds 9 x tREFI (a REF in that slot
+* The refresh gap is armed by the first REF, SRX or ACT to the rank after a reset (``rst_ni``
+  or a DRAM reset), so a controller that opens rows and never refreshes is flagged. An ACT
+  arms it only when it is disarmed and counts as the gap's start; it is no refresh. Before
+  the first ACT the DRAM holds no data the checker knows of (initialisation, or an unknown
+  state after ``rst_ni`` alone), so nothing is armed then and nothing false is raised. The
+  gap is held in self-refresh, and faults once per gap, in the slot where the gap first exceeds 9 x tREFI (a REF in that slot
   is already late). A commit that lowers tREFI below a running gap raises nothing for it.
 * Not checked: power-down entry timings (tACTPDEN, tRDPDEN, tWRPDEN and the like), tXPDLL,
   tXPR and the initialisation sequence, write leveling, MPR and DLL-off rules, rank-to-rank

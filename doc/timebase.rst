@@ -26,7 +26,9 @@ Load. Software loads the time base with two writes: REG_TIME_LOAD_LO holds the l
 ``{wdata, REG_TIME_LOAD_LO}`` at the end of C, so ``time`` of cycle C+1 is the loaded value,
 and counting goes on from it. The load takes effect at once, so several instruments written
 in a known cycle order can be aligned to one time. A load changes no captured time and no
-record.
+record already written; a capture running across a load keeps going with no loss, and its
+records from cycle C+1 on carry the loaded time's low bits, so the rebuilding rule below
+holds on each side of the load but not across it (align instruments before arming).
 
 Atomic read. See :doc:`registers`: the read of a low word latches the high word of the same
 cycle. REG_TIMESTAMP then REG_TIMESTAMP_HI give ``time`` of the first read's S1 cycle.

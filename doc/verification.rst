@@ -96,7 +96,17 @@ top                register map (every register, access kinds, every slave error
                    times in full; a capture across the record field's wrap whose full
                    record times are rebuilt from the trigger time (and, without a
                    trigger, from the time read in DONE) bit-exact; the package's register
-                   field positions against the register map
+                   field positions against the register map; REG_TIME_LOAD_LO: every
+                   written value read back, reads, writes to every other kind of register
+                   and REG_TIME_LOAD_HI loads leave it, a load with the low word written in
+                   the cycle before and in the cycle after, 0 after reset; a time-base
+                   load in a running mode-0 capture between two fires: no record lost, the
+                   loaded time's low bits from the cycle after the load's S1 cycle on,
+                   readout bit-exact, full record times rebuilt on each side of the load;
+                   a build at TRACE_DEPTH 64 (one macro, its pins watched every cycle:
+                   words 64 to 255 never accessed): captures of a fault, a software and a
+                   write trigger read out bit-exact, the end of the trace window, and a
+                   pre-trigger count equal to the depth across a wrap
 ================== ====================================================================
 
 Cover points

@@ -1,5 +1,6 @@
 """cocotb tests of survey_probe: register map, slave errors, the whole block in lockstep with
-the model, the three targets, the requirements' corner cases, AUTO_ARM, reset."""
+the model, the three targets, the requirements' corner cases, AUTO_ARM, reset, the time base,
+and the cases of the TRACE_DEPTH 64 build (one macro)."""
 
 import random
 
@@ -138,8 +139,8 @@ def idle_port():
     return PortCycle()
 
 
-async def new_bench(dut, name, seed, budget, auto_arm=1):
-    bench = TopBench(dut, name, seed, budget, auto_arm=auto_arm)
+async def new_bench(dut, name, seed, budget, auto_arm=1, trace_depth=TRACE_DEPTH):
+    bench = TopBench(dut, name, seed, budget, auto_arm=auto_arm, trace_depth=trace_depth)
     await bench.start()
     return bench
 
@@ -2058,3 +2059,329 @@ async def record_times_rebuilt(dut):
             bench.fail(f"no trigger, record {r}: rebuilt {rebuilt[r]:#x}, expected {want:#x}")
     if not any(b < a for a, b in zip(stamps, stamps[1:])):
         bench.fail("set-up: the record field does not wrap inside the second window")
+
+
+# ------------------------------------------------------------------------------------ load word
+async def expect_load_lo(bench, value, what):
+    """REG_TIME_LOAD_LO reads `value`, the word last written to it, as the model holds it."""
+    got = await bench.read_value(defs.REG_TIME_LOAD_LO)
+    held = bench.model.slave.time_load_lo
+    if got != value or held != value:
+        bench.fail(f"{what}: REG_TIME_LOAD_LO reads {got:#x} (model {held:#x}), expected "
+                   f"{value:#x}")
+
+
+async def expect_time_from(bench, load_op, value, what):
+    """The time base, read as a low-high pair, counts on from `value` loaded by the
+    REG_TIME_LOAD_HI write `load_op` (the cycle after its S1 cycle holds `value`)."""
+    got, op = await read64(bench, defs.REG_TIMESTAMP, defs.REG_TIMESTAMP_HI)
+    want = (value + op.s1 - load_op.s1 - 1) & defs.TIME_MASK
+    if got != want:
+        bench.fail(f"{what}: time read in S1 cycle {op.s1}: {got:#x}, expected {want:#x} "
+                   f"(loaded {value:#x} by the write with S1 cycle {load_op.s1})")
+
+
+@cocotb.test()
+async def time_load_lo_register(dut):
+    """REG_TIME_LOAD_LO: every written value reads back (all ones, zero, alternating bits,
+    each single bit, random words); reads of it and of every other kind of register, writes
+    to every other kind of register (commands, W1C, RW, staged and active copies, RO, WO,
+    unmapped, the trace window) and REG_TIME_LOAD_HI loads leave it as written; a load
+    uses the word written in the cycle before it and not one written in the cycle after;
+    after a reset in operation it reads 0 and a load takes 0 for the low word."""
+    bench = await new_bench(dut, "time_load_lo_register", 35, 20000)
+    rng = bench.rng
+    lo = defs.REG_TIME_LOAD_LO
+    hi = defs.REG_TIME_LOAD_HI
+    values = [0xFFFF_FFFF, 0, 0xAAAA_AAAA, 0x5555_5555] + [1 << k for k in range(32)]
+    values += [rng.getrandbits(32) for _ in range(8)]
+    for value in values:
+        await bench.write(lo, value)
+        await expect_load_lo(bench, value, f"after writing {value:#x}")
+    held = 0x3C5A_96E1
+    await bench.write(lo, held)
+    # Reads: the register itself back to back, then every other kind of register, each
+    # followed by a read of the low word.
+    ops = await bench.read_many([lo, lo, lo])
+    if any(op.err or op.rdata != held for op in ops):
+        bench.fail(f"back-to-back reads of REG_TIME_LOAD_LO: {[op.rdata for op in ops]}")
+    reads = (list(RESET_IDENT) + [defs.REG_TIMESTAMP, defs.REG_TIMESTAMP_HI, defs.REG_TRIG_TS,
+                                  defs.REG_TRIG_TS_HI, hi, defs.REG_COMMAND,
+                                  defs.REG_IRQ_ENABLE, defs.REG_IRQ_PENDING,
+                                  defs.REG_CAPTURE, defs.REG_FAULT_STICKY, defs.REG_SERR_INFO,
+                                  defs.REG_CFG_STAGED_BASE, defs.REG_CFG_ACTIVE_BASE + 3,
+                                  0x02E, 0x02F, 0x044, TRACE_BASE])
+    for addr in reads:
+        ops = await bench.read_many([addr, lo])
+        if ops[1].err or ops[1].rdata != held:
+            bench.fail(f"REG_TIME_LOAD_LO reads {ops[1].rdata:#x} after a read of {addr:#x}, "
+                       f"expected {held:#x}")
+    # Writes to every other kind of register, with the inverted word as data.
+    other = ~held & 0xFFFF_FFFF
+    writes = [(defs.REG_IRQ_ENABLE, other), (defs.REG_IRQ_PENDING, other),
+              (defs.REG_FAULT_STICKY, other), (defs.REG_CFG_STAGED_BASE + 3, 0x0100),
+              (defs.REG_CFG_ACTIVE_BASE + 3, other), (defs.REG_TIMESTAMP, other),
+              (defs.REG_TIMESTAMP_HI, other), (defs.REG_TRIG_TS_HI, other), (0x02E, other),
+              (0x02F, other), (defs.REG_MAGIC, other), (TRACE_BASE, other),
+              (defs.REG_COMMAND, 0), (defs.REG_COMMAND, defs.CMD_COMMIT),
+              (defs.REG_COMMAND, defs.CMD_CANCEL), (defs.REG_COMMAND, defs.CMD_CLEAR),
+              (defs.REG_COMMAND, defs.CMD_DISARM), (defs.REG_COMMAND, defs.CMD_SW_TRIGGER),
+              (defs.REG_COMMAND, defs.CMD_ARM)]
+    for addr, data in writes:
+        await bench.write(addr, data)
+        await expect_load_lo(bench, held, f"after a write of {data:#x} to {addr:#x}")
+    # Loads: the high word's write loads {high, low} and leaves the low word as written; a
+    # second load without a new low word takes the same low word.
+    for high in (0x0000_0001, 0xFEDC_BA98):
+        load = await bench.write(hi, high)
+        await expect_load_lo(bench, held, f"after a load with high word {high:#x}")
+        await expect_time_from(bench, load, high << 32 | held, f"load of {high:#x}")
+    # Low word then high word in consecutive cycles: the load takes the new low word.
+    new_lo = 0x0BAD_F00D
+    first = bench.post_write(lo, new_lo)
+    load = bench.post_write(hi, 0x0000_0777)
+    await bench.run_until(lambda: load.done, 64, "the load")
+    if load.s1 != first.s1 + 1:
+        bench.fail(f"set-up: the two writes acted in cycles {first.s1} and {load.s1}")
+    await expect_time_from(bench, load, 0x0000_0777 << 32 | new_lo, "low then high")
+    await expect_load_lo(bench, new_lo, "after a low write and a load back to back")
+    # High word then low word in consecutive cycles: the load takes the previous low word.
+    load = bench.post_write(hi, 0x0000_0888)
+    second = bench.post_write(lo, held)
+    await bench.run_until(lambda: second.done, 64, "the low write")
+    if second.s1 != load.s1 + 1:
+        bench.fail(f"set-up: the two writes acted in cycles {load.s1} and {second.s1}")
+    await expect_time_from(bench, load, 0x0000_0888 << 32 | new_lo, "high then low")
+    await expect_load_lo(bench, held, "after a load and a low write back to back")
+    # Reset in operation: the low word reads 0 and the next load takes 0 for it.
+    await bench.reset(3)
+    await expect_load_lo(bench, 0, "after reset")
+    load = await bench.write(hi, 0x0000_0999)
+    await expect_time_from(bench, load, 0x0000_0999 << 32, "load after reset")
+    await expect_load_lo(bench, 0, "after a load after reset")
+
+
+# ------------------------------------------------------------------------------------ time load
+@cocotb.test()
+async def time_load_during_capture(dut):
+    """A time-base load in the middle of a running capture in mode 0 (in POST, between two
+    software fires): no record is lost, the records up to the load's S1 cycle carry the old
+    time and those from the next cycle on the loaded value's low TS_W bits, the readout is
+    bit-exact against the model, and the specification's rebuild of full record times holds
+    on each side of the load, from each side's trigger record and the trigger time read
+    while that record was the newest fire."""
+    bench = await new_bench(dut, "time_load_during_capture", 36, 30000)
+    ts_bits = 1 << defs.TS_W
+    await bench.command(defs.CMD_DISARM)
+    await bench.commit(make_cfg([stage_never()], pre_count=512))
+    await bench.settle()
+    bench.mon.enabled = True
+    bench.clear_logs()
+    await load_time(bench, (0x0000_0055 << 32) | (ts_bits >> 1))
+    await bench.arm()
+    await bench.run(TRACE_DEPTH + 80)
+    sw1 = await bench.command(defs.CMD_SW_TRIGGER)
+    await bench.run(20)
+    if bench.model.trace.state != defs.CAP_POST:
+        bench.fail("set-up: not in POST after the first software trigger")
+    trig_time1, _ = await read64(bench, defs.REG_TRIG_TS, defs.REG_TRIG_TS_HI)
+    if trig_time1 != bench.time_of(sw1.s1):
+        bench.fail(f"first trigger time {trig_time1:#x}, expected {bench.time_of(sw1.s1):#x}")
+    # The loaded value's low field is far from the running one (no record of one side can
+    # be taken for the other) and crosses the field's wrap 150 cycles after the load.
+    loaded = (0x0000_0A0B << 32) | 0xC000_0000 | (ts_bits - 150)
+    bench.post_write(defs.REG_TIME_LOAD_LO, loaded & 0xFFFF_FFFF)
+    load = await bench.write(defs.REG_TIME_LOAD_HI, loaded >> 32)
+    await bench.run(200)
+    if bench.model.trace.state != defs.CAP_POST:
+        bench.fail("set-up: the capture stopped before the second software trigger")
+    sw2 = await bench.command(defs.CMD_SW_TRIGGER)
+    await bench.run_until(lambda: bench.model.trace.state == defs.CAP_DONE, 600, "DONE")
+    bench.mon.enabled = False
+    status, records = await bench.readout()
+    recs = bench.check_capture(status, records)
+    # No loss: the ring holds the newest TRACE_DEPTH E cycles, the old time up to the load's
+    # S1 cycle, then the loaded time from the next cycle on, one per cycle.
+    load_cycle = load.s1
+    newer = bench.last_eval_cycle - load_cycle
+    older = TRACE_DEPTH - newer
+    if bench.eval_count < TRACE_DEPTH or len(recs) != TRACE_DEPTH or not 0 < newer < 512:
+        bench.fail(f"set-up: {bench.eval_count} cycles evaluated, {len(recs)} records, "
+                   f"{newer} after the load")
+    stamps = [rec.ts for rec in recs]
+    for r in range(TRACE_DEPTH):
+        if r < older:
+            want = bench.time_of(load_cycle - (older - 1 - r)) & defs.TS_MASK
+        else:
+            want = (loaded + r - older) & defs.TS_MASK
+        if stamps[r] != want:
+            bench.fail(f"record {r} of {TRACE_DEPTH} ({older} before the load): timestamp "
+                       f"{stamps[r]:#x}, expected {want:#x}: a record lost or mis-timed")
+    if stamps[older] != loaded & defs.TS_MASK:
+        bench.fail("the first record after the load does not carry the loaded value")
+    # The two fires: the first places the window (index P - 1), the second is the newest.
+    first_index = status["trig"] & 0xFFFF
+    second_index = older + sw2.s1 - load_cycle - 1
+    if status["trig"] >> 31 != 1 or first_index != 511 or first_index >= older:
+        bench.fail(f"trigger index {status['trig']:#x}, expected 511 before the load")
+    marked = [r for r, rec in enumerate(recs) if rec.trig]
+    if marked != [first_index, second_index]:
+        bench.fail(f"records with the trigger mark {marked}, expected "
+                   f"{[first_index, second_index]}")
+    if stamps[first_index] != bench.time_of(sw1.s1) & defs.TS_MASK:
+        bench.fail("the first trigger record is not the first software trigger's cycle")
+    trig_time2, _ = await read64(bench, defs.REG_TRIG_TS, defs.REG_TRIG_TS_HI)
+    want2 = (loaded + sw2.s1 - load_cycle - 1) & defs.TIME_MASK
+    if trig_time2 != want2:
+        bench.fail(f"last trigger time {trig_time2:#x}, expected {want2:#x}")
+    # Rebuild on each side of the load from that side's anchor.
+    before = rebuild_times(stamps[:older], first_index, trig_time1, defs.TS_W)
+    after = rebuild_times(stamps[older:], second_index - older, trig_time2, defs.TS_W)
+    for r, got in enumerate(before + after):
+        if r < older:
+            want = bench.time_of(load_cycle - (older - 1 - r))
+        else:
+            want = (loaded + r - older) & defs.TIME_MASK
+        if got != want:
+            side = "before" if r < older else "after"
+            bench.fail(f"record {r} ({side} the load): rebuilt time {got:#x}, expected "
+                       f"{want:#x}")
+    if not any(b < a for a, b in zip(stamps[older:], stamps[older + 1:])):
+        bench.fail("set-up: the record field does not wrap after the load")
+    # Across the load the rule does not hold (the specification says so): the newest
+    # anchor gives the records before the load other times.
+    across = rebuild_times(stamps, second_index, trig_time2, defs.TS_W)
+    if across[older - 1] == bench.time_of(load_cycle):
+        bench.fail("set-up: the load did not move the time base")
+
+
+# ------------------------------------------------------------------------------------ depth 64
+DEPTH_SMALL = 64  # TRACE_DEPTH of the small top-level build: one fakeram_256x128
+
+
+class MacroWatch:
+    """The one fakeram_256x128 of the TRACE_DEPTH 64 build, watched every cycle: the build
+    has exactly one bank, and no access reaches its words DEPTH_SMALL..255."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        try:
+            banks = bench.dut.u_trace_buf.u_ram.gen_macro.gen_bank
+            self.macro = banks[0].u_macro
+            count = len(banks)
+        except (AttributeError, IndexError, KeyError) as exc:
+            raise AssertionError("TRACE_DEPTH 64 must build one fakeram_256x128 "
+                                 f"(u_trace_buf.u_ram.gen_macro.gen_bank[0].u_macro): {exc}"
+                                 ) from exc
+        if count != 1:
+            raise AssertionError(f"TRACE_DEPTH 64 built {count} macro banks, expected 1")
+        self.written = set()
+        self.read = set()
+        bench.hooks.append(self.check)
+
+    def check(self, cycle):
+        if not self.bench.rst_n or not int(self.macro.ce_in.value):
+            return
+        addr = self.macro.addr_in.value.to_unsigned()
+        if addr >= DEPTH_SMALL:
+            self.bench.fail(f"macro access to word {addr} in cycle {cycle}: words "
+                            f"{DEPTH_SMALL}..255 must stay unused")
+        (self.written if int(self.macro.we_in.value) else self.read).add(addr)
+
+
+async def small_bench(dut, name, seed, budget):
+    bench = await new_bench(dut, name, seed, budget, trace_depth=DEPTH_SMALL)
+    watch = MacroWatch(bench)
+    for addr, value in ((defs.REG_PARAM_DEPTH, DEPTH_SMALL),
+                        (defs.REG_PARAM_TRACE_BASE, 0x1000)):
+        got = await bench.read_value(addr)
+        if got != value:
+            bench.fail(f"register {addr:#x}: {got:#x}, expected {value:#x}")
+    return bench, watch
+
+
+@cocotb.test()
+async def depth64_capture_readout(dut):
+    """TRACE_DEPTH 64 build (one fakeram_256x128, words 64..255 unused): the AUTO_ARM
+    capture of the first fault across wraps (P = 32 from reset), a software trigger with
+    P = 40 and a write trigger with P = 10, each read out bit-exact against the model with
+    no loss; the trace window ends at record 63 (the rest of 0x1000-0x1FFF is unmapped)."""
+    bench, watch = await small_bench(dut, "depth64_capture_readout", 37, 20000)
+    bench.mon.enabled = True
+    await bench.run(3 * DEPTH_SMALL)
+    bench.mon.inject("ORPHAN_RSP")
+    await bench.run_until(lambda: bench.model.trace.state == defs.CAP_DONE, 400, "DONE (a)")
+    status, recs = await capture_and_check(bench)
+    inj_cycle = [c for c, k in bench.mon.injected if k == "ORPHAN_RSP"][-1]
+    half = DEPTH_SMALL // 2
+    if len(recs) != DEPTH_SMALL or status["trig"] != (1 << 31) | (half - 1) or \
+            status["oldest"] != status["wptr"]:
+        bench.fail(f"reset configuration, P = {half}: {len(recs)} records, status {status}")
+    if bench.port_cycle_of(recs[half - 1].ts) != inj_cycle or not recs[half - 1].trig:
+        bench.fail("the trigger record is not the injected fault's cycle")
+    # The window's last word is read; the next address and the rest up to 0x1FFF are not
+    # the window at this depth.
+    end = TRACE_BASE + DEPTH_SMALL * RECORD_WORDS
+    op = await bench.read(end - 1)
+    if op.err:
+        bench.fail(f"read of the window's last word {end - 1:#x} returned an error")
+    for addr, data, cause in ((end, None, defs.SERR_RD_UNMAPPED),
+                              (0x1FFF, None, defs.SERR_RD_UNMAPPED),
+                              (end, 0, defs.SERR_WR_UNMAPPED),
+                              (end - 1, 0, defs.SERR_WR_READ_ONLY)):
+        await clear_log(bench)
+        await expect_error(bench, addr, cause, write_data=data)
+    # Software trigger with P = 40 after several wraps.
+    bench.clear_logs()
+    await bench.commit(make_cfg([stage_never()], pre_count=40))
+    await bench.settle()
+    await bench.arm()
+    await bench.run(2 * DEPTH_SMALL + 9)
+    sw = await bench.command(defs.CMD_SW_TRIGGER)
+    await bench.run_until(lambda: bench.model.trace.state == defs.CAP_DONE, 100, "DONE (b)")
+    status, recs = await capture_and_check(bench)
+    if status["trig"] != (1 << 31) | 39 or len(recs) != DEPTH_SMALL:
+        bench.fail(f"software trigger, P = 40: {len(recs)} records, status {status}")
+    if bench.port_cycle_of(recs[39].ts) != sw.s1 - 1 or not recs[39].trig:
+        bench.fail("the software-trigger record is not the command cycle's E cycle")
+    # A write to 0x0108 fires with P = 10.
+    bench.clear_logs()
+    await bench.commit(make_cfg([stage_write_to(0x0108)], pre_count=10))
+    await bench.settle()
+    await bench.arm()
+    await bench.run_until(lambda: bench.model.trace.state == defs.CAP_DONE, 2000, "DONE (c)")
+    status, recs = await capture_and_check(bench)
+    index = status["trig"] & 0xFFFF
+    if not status["trig"] >> 31 or not recs[index].trig or not (recs[index].we and
+                                                               recs[index].addr == 0x0108):
+        bench.fail(f"write trigger, P = 10: status {status}")
+    if len(watch.written) != DEPTH_SMALL or not watch.read:
+        bench.fail(f"macro words written {len(watch.written)}, read {len(watch.read)}: "
+                   f"expected all {DEPTH_SMALL} written and read")
+
+
+@cocotb.test()
+async def depth64_pre_equals_depth_wrap(dut):
+    """TRACE_DEPTH 64 build: the pre-trigger count equal to the depth, across wraps of the
+    ring: DONE at the trigger, the trigger record the newest, all 64 records before it,
+    contiguous and bit-exact against the model."""
+    bench, _ = await small_bench(dut, "depth64_pre_depth", 38, 10000)
+    bench.mon.enabled = True
+    await bench.commit(make_cfg([stage_read_id(0x8000, 5)], pre_count=DEPTH_SMALL))
+    bench.mon.addrs = [a for a in bench.mon.addrs if a != 0x8000]
+    await bench.arm()
+    await bench.run(3 * DEPTH_SMALL + 17)
+    await quiesce(bench)
+    start = bench.cycle
+    bench.mon.run_script([read_port(0x8000, 5), idle_port(), response_port(5, 0)])
+    await bench.run(5)
+    if bench.model.trace.state != defs.CAP_DONE:
+        bench.fail("P = depth: not DONE after the trigger")
+    status, recs = await capture_and_check(bench)
+    if len(recs) != DEPTH_SMALL or status["trig"] != (1 << 31) | (DEPTH_SMALL - 1):
+        bench.fail(f"P = depth: {len(recs)} records, trigger {status['trig']:#x}")
+    if bench.port_cycle_of(recs[-1].ts) != start or not recs[-1].trig:
+        bench.fail("P = depth: the newest record is not the trigger record")
+    if status["oldest"] != status["wptr"] or bench.eval_count <= 3 * DEPTH_SMALL:
+        bench.fail(f"P = depth across a wrap: oldest {status['oldest']} wptr "
+                   f"{status['wptr']}, {bench.eval_count} cycles evaluated")

@@ -189,6 +189,23 @@ def test_record_times_rebuilt():
     _run("record_times_rebuilt", 34)
 
 
+def test_time_load_lo_register():
+    _run("time_load_lo_register", 35)
+
+
+def test_time_load_during_capture():
+    _run("time_load_during_capture", 36)
+
+
+def test_depth64_capture_readout():
+    _run("depth64_capture_readout", 37, parameters={"TRACE_DEPTH": 64}, build_name="top_d64")
+
+
+def test_depth64_pre_equals_depth_wrap():
+    _run("depth64_pre_equals_depth_wrap", 38, parameters={"TRACE_DEPTH": 64},
+         build_name="top_d64")
+
+
 def _package_constants():
     """Integer localparams of survey_probe_pkg, by name (expressions of other constants
     evaluated; one that cannot be evaluated fails the check)."""

@@ -66,13 +66,16 @@ OUT_NAMES = ("trig_o", "fault_o", "irq_o", "slv_gnt_o", "slv_rsp_o.rvalid", "slv
 class TopBench:
     """The top bench: pins, agents, model, scoreboard and the measurement logs."""
 
-    def __init__(self, dut, name, seed, budget, auto_arm=1):
+    def __init__(self, dut, name, seed, budget, auto_arm=1, trace_depth=TRACE_DEPTH):
         self.dut = dut
         self.name = name
         self.budget = budget
         self.rng = random.Random(seed)
         self.auto_arm = auto_arm
-        self.model = SurveyProbeModel(auto_arm=auto_arm)
+        # The build's TRACE_DEPTH: the ring size and the trace window the bench reads.
+        self.trace_depth = trace_depth
+        self.trace_base = defs.trace_base(trace_depth)
+        self.model = SurveyProbeModel(trace_depth=trace_depth, auto_arm=auto_arm)
         self.mon = MonAgent(random.Random(seed + 1))
         self.master = SlaveMaster(random.Random(seed + 2))
         self.cycle = 0
@@ -364,7 +367,7 @@ class TopBench:
                 self.fail(f"status read of {op.addr:#x} returned an error")
         status = dict(zip(names, (op.rdata for op in ops)))
         valid = status["valid"]
-        addrs = [TRACE_BASE + r * RECORD_WORDS + w for r in range(valid)
+        addrs = [self.trace_base + r * RECORD_WORDS + w for r in range(valid)
                  for w in range(RECORD_WORDS)]
         records = []
         if addrs:
@@ -424,7 +427,7 @@ class TopBench:
         if mode0:
             # Every evaluated cycle is written: the ring holds the last min(n, TRACE_DEPTH)
             # of the n E cycles evaluated since ARM, contiguous, the newest being the last.
-            expected = min(self.eval_count, TRACE_DEPTH)
+            expected = min(self.eval_count, self.trace_depth)
             contiguous = 0
             if recs and self.last_eval_cycle is not None and \
                     self.port_cycle_of(recs[-1].ts) == self.last_eval_cycle - 1:

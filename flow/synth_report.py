@@ -49,7 +49,7 @@ def main(work_home: str, design: str) -> int:
         return 1
     start, end, _, slack = clock_paths[0]
     print(f"info worst register path: {start} -> {end}, slack {slack} ps")
-    print(f"make synth-{design}: " + ("FAILED" if failed else "passed"))
+    print(f"synthesis report of {design}: " + ("FAILED" if failed else "passed"))
     return 1 if failed else 0
 
 

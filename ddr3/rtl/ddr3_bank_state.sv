@@ -19,7 +19,7 @@ module ddr3_bank_state
     input  logic           [  PHASES-1:0]                                   pre_i,
     input  logic           [  PHASES-1:0]                                   refc_i,
     input  logic           [  PHASES-1:0]                                   ap_i,
-    input  logic           [  PHASES-1:0]                                   bc4_i,
+    input  logic           [  PHASES-1:0]                                   short_burst_i,
     // verilator lint_off UNUSEDSIGNAL
     // A bank reads only the per-bank limits of the cycle.
     input  ddr3_lim_t      [  PHASES-1:0]                                   lim_i,
@@ -45,8 +45,8 @@ module ddr3_bank_state
   bank_state_e                state_d;
   logic                       auto_wr_q;  // the auto-precharge in progress came from a WRA
   logic                       auto_wr_d;
-  logic                       wr_bc4_q;  // burst chop of the latest write
-  logic                       wr_bc4_d;
+  logic                       wr_short_burst_q;  // burst term 2 (BC4 fixed) of the latest write
+  logic                       wr_short_burst_d;
   logic        [DT_CNT_W-1:0] act_cnt_q;
   logic        [DT_CNT_W-1:0] act_cnt_d;
   logic        [DT_CNT_W-1:0] pre_cnt_q;
@@ -75,21 +75,21 @@ module ddr3_bank_state
   // ---------------------------------------------------------------------------------------------
   bank_state_e [  PHASES:0] state_at;
   logic        [  PHASES:0] auto_wr_at;
-  logic        [  PHASES:0] wr_bc4_at;
+  logic        [  PHASES:0] wr_short_burst_at;
   logic        [PHASES-1:0] pre_event;
 
   always_comb begin
     bank_state_e state;
     logic        auto_wr;
-    logic        wr_bc4;
-    state   = state_q;
+    logic        wr_short_burst;
+    state = state_q;
     auto_wr = auto_wr_q;
-    wr_bc4  = wr_bc4_q;
+    wr_short_burst = wr_short_burst_q;
     for (int slot = 0; slot < PHASES; slot++) begin
-      state_at[slot]   = state;
+      state_at[slot] = state;
       auto_wr_at[slot] = auto_wr;
-      wr_bc4_at[slot]  = wr_bc4;
-      pre_event[slot]  = pre_i[slot] && (state == BANK_OPEN);
+      wr_short_burst_at[slot] = wr_short_burst;
+      pre_event[slot] = pre_i[slot] && (state == BANK_OPEN);
       if (act_i[slot]) begin
         state = BANK_OPEN;
       end else if (rd_i[slot] || wr_i[slot]) begin
@@ -108,51 +108,51 @@ module ddr3_bank_state
         state = BANK_IDLE;
       end
       if (wr_i[slot]) begin
-        wr_bc4 = bc4_i[slot];
+        wr_short_burst = short_burst_i[slot];
       end
     end
-    state_at[PHASES]   = state;
+    state_at[PHASES] = state;
     auto_wr_at[PHASES] = auto_wr;
-    wr_bc4_at[PHASES]  = wr_bc4;
+    wr_short_burst_at[PHASES] = wr_short_burst;
   end
 
   always_comb begin
     if (dram_rst_i) begin
-      state_d   = BANK_IDLE;
+      state_d = BANK_IDLE;
       auto_wr_d = 1'b0;
-      wr_bc4_d  = 1'b0;
+      wr_short_burst_d = 1'b0;
       act_cnt_d = CountMax;
       pre_cnt_d = CountMax;
-      rd_cnt_d  = CountMax;
-      wr_cnt_d  = CountMax;
+      rd_cnt_d = CountMax;
+      wr_cnt_d = CountMax;
     end else begin
-      state_d   = state_at[PHASES];
+      state_d = state_at[PHASES];
       auto_wr_d = auto_wr_at[PHASES];
-      wr_bc4_d  = wr_bc4_at[PHASES];
+      wr_short_burst_d = wr_short_burst_at[PHASES];
       act_cnt_d = next_count(act_cnt_q, act_i);
       pre_cnt_d = next_count(pre_cnt_q, pre_event);
-      rd_cnt_d  = next_count(rd_cnt_q, rd_i);
-      wr_cnt_d  = next_count(wr_cnt_q, wr_i);
+      rd_cnt_d = next_count(rd_cnt_q, rd_i);
+      wr_cnt_d = next_count(wr_cnt_q, wr_i);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= BANK_UNKNOWN;
+      state_q <= BANK_UNKNOWN;
       auto_wr_q <= 1'b0;
-      wr_bc4_q  <= 1'b0;
+      wr_short_burst_q <= 1'b0;
       act_cnt_q <= CountMax;
       pre_cnt_q <= CountMax;
-      rd_cnt_q  <= CountMax;
-      wr_cnt_q  <= CountMax;
+      rd_cnt_q <= CountMax;
+      wr_cnt_q <= CountMax;
     end else begin
-      state_q   <= state_d;
+      state_q <= state_d;
       auto_wr_q <= auto_wr_d;
-      wr_bc4_q  <= wr_bc4_d;
+      wr_short_burst_q <= wr_short_burst_d;
       act_cnt_q <= act_cnt_d;
       pre_cnt_q <= pre_cnt_d;
-      rd_cnt_q  <= rd_cnt_d;
-      wr_cnt_q  <= wr_cnt_d;
+      rd_cnt_q <= rd_cnt_d;
+      wr_cnt_q <= wr_cnt_d;
     end
   end
 
@@ -206,7 +206,7 @@ module ddr3_bank_state
       // implied precharge is closing it: all three are compared, the state picks one.
       rp_chk  = ddr3_dist_check(pre_ev, slot, pre_cnt_q, rp_lims);
       rda_chk = ddr3_dist_check(rd_ev, slot, rd_cnt_q, rda_lims);
-      wra_chk = ddr3_dist_check(wr_ev, slot, wr_cnt_q, wra_lims[wr_bc4_at[slot]]);
+      wra_chk = ddr3_dist_check(wr_ev, slot, wr_cnt_q, wra_lims[wr_short_burst_at[slot]]);
       if ((state_at[slot] == BANK_AUTO) && auto_wr_at[slot]) begin
         rp_chk = wra_chk;
       end else if (state_at[slot] == BANK_AUTO) begin
@@ -214,7 +214,7 @@ module ddr3_bank_state
       end
       ras_chk = ddr3_dist_check(act_ev, slot, act_cnt_q, ras_lims);
       rtp_chk = ddr3_dist_check(rd_ev, slot, rd_cnt_q, rtp_lims);
-      wr_chk = ddr3_dist_check(wr_ev, slot, wr_cnt_q, wr_lims[wr_bc4_at[slot]]);
+      wr_chk = ddr3_dist_check(wr_ev, slot, wr_cnt_q, wr_lims[wr_short_burst_at[slot]]);
       close_cmd = pre_i[slot] && (state_at[slot] == BANK_OPEN);
 
       open_o[slot] = (state_at[slot] == BANK_OPEN);

@@ -34,6 +34,7 @@ module ddr3_mode
   localparam logic [4:0] ClBaseHigh = 5'd12;
   localparam logic [4:0] CwlBase = 5'd5;
   localparam logic [DT_CNT_W-1:0] RtpFloor = DT_CNT_W'(4);
+  // Burst term BL/2: 4 for BL8 and for every on-the-fly burst, 2 for BC4 fixed in MR0.
   localparam logic [DT_CNT_W-1:0] BurstBl8 = DT_CNT_W'(4);
   localparam logic [DT_CNT_W-1:0] BurstBc4 = DT_CNT_W'(2);
   localparam logic [DT_CNT_W-1:0] TurnGap = DT_CNT_W'(2);
@@ -211,7 +212,6 @@ module ddr3_mode
                                           DCMD_RSVD};
       ref_cmd = (cmd_d_i[slot].cmd == DCMD_REF) || (cmd_d_i[slot].cmd == DCMD_SRE);
       exec_d.ap[slot] = cmd_d_i[slot].ap;
-      exec_d.bc4[slot] = cmd_d_i[slot].bc4;
       exec_d.bank_hit[slot][cmd_d_i[slot].bank] = 1'b1;
       for (int earlier = 0; earlier < slot; earlier++) begin
         exec_d.same_bank[slot][earlier] = (cmd_d_i[earlier].bank == cmd_d_i[slot].bank);
@@ -234,6 +234,11 @@ module ddr3_mode
         exec_d.act[rank][slot] = run && (cmd_d_i[slot].cmd == DCMD_ACT);
         exec_d.rd[rank][slot] = run && (cmd_d_i[slot].cmd == DCMD_RD);
         exec_d.wr[rank][slot] = run && (cmd_d_i[slot].cmd == DCMD_WR);
+        // The standard times a burst chopped on the fly as a BL8 in every turnaround and
+        // recovery; only BC4 fixed in the rank's own MR0 shortens the burst term to 2.
+        exec_d.short_burst[rank][slot] = run && ((cmd_d_i[slot].cmd == DCMD_RD) ||
+                                                 (cmd_d_i[slot].cmd == DCMD_WR)) &&
+            (cur[rank].bl_mode == BLMODE_BC4);
         exec_d.pre_one[rank][slot] = run && (cmd_d_i[slot].cmd == DCMD_PRE);
         exec_d.pre_all[rank][slot] = run && (cmd_d_i[slot].cmd == DCMD_PREA);
         exec_d.ref_stay[rank][slot] = run && ref_cmd && now;
@@ -396,6 +401,20 @@ module ddr3_mode
     // A tracked MR0 holds no reserved burst length: reserved opcodes never reach it.
     a_bl_not_reserved :
     assert property (seen0_q[rank] |-> (bl_q[rank] != BLMODE_RSVD));
+  end
+  // The burst term is 2 only on a column command of a rank whose MR0 selects BC4 fixed; an
+  // on-the-fly chop never shortens it.
+  for (genvar rank = 0; rank < RANKS; rank++) begin : gen_burst_asserts
+    for (genvar slot = 0; slot < PHASES; slot++) begin : gen_slot
+      a_short_burst_bc4_fixed :
+      assert property (mode_o.exec.short_burst[rank][slot] |->
+                       (mode_o.rank_mode[rank].bl_mode == BLMODE_BC4) &&
+                       (mode_o.exec.rd[rank][slot] || mode_o.exec.wr[rank][slot]));
+      a_short_burst_all_bc4 :
+      assert property ((mode_o.rank_mode[rank].bl_mode == BLMODE_BC4) &&
+                       (mode_o.exec.rd[rank][slot] || mode_o.exec.wr[rank][slot]) |->
+                       mode_o.exec.short_burst[rank][slot]);
+    end
   end
   // Limits for a later slot are never above those of an earlier one.
   for (genvar slot = 1; slot < PHASES; slot++) begin : gen_slot_asserts

@@ -173,7 +173,8 @@ package ddr3_pkg;
     logic [DT_RCNT_W-1:0] refi9;   // 9 x tREFI + 1: the first overdue distance
   } ddr3_lim_t;
 
-  // Limits that follow the tracked mode of a rank; index 0 BL8, 1 BC4 where there are two.
+  // Limits that follow the tracked mode of a rank; where there are two, index 0 has the burst
+  // term 4 (BL8 and on-the-fly bursts) and index 1 the burst term 2 (BC4 fixed in MR0).
   typedef struct packed {
     logic [DT_CNT_W-1:0]      rcd;  // tRCD - AL
     logic [DT_CNT_W-1:0]      rtp;  // AL + max(tRTP, 4)
@@ -208,8 +209,10 @@ package ddr3_pkg;
     ddr3_rank_slots_t self_ref;
     ddr3_rank_slots_t cke_low;
     ddr3_rank_slots_t reserved;
+    // RD or WR whose burst term BL/2 is 2: only when the rank's MR0 selects BC4 fixed. A burst
+    // chopped on the fly is timed as a BL8.
+    ddr3_rank_slots_t short_burst;
     logic [DT_MAX_PHASES-1:0] ap;
-    logic [DT_MAX_PHASES-1:0] bc4;
     logic [DT_MAX_PHASES-1:0][DT_BANKS-1:0] bank_hit;  // one-hot bank address
     // [slot][earlier]: an earlier slot of the cycle addresses the same bank.
     logic [DT_MAX_PHASES-1:0][DT_MAX_PHASES-1:0] same_bank;

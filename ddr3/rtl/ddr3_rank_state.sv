@@ -14,7 +14,7 @@ module ddr3_rank_state
     input  logic           [PHASES-1:0]                                   act_i,
     input  logic           [PHASES-1:0]                                   rd_i,
     input  logic           [PHASES-1:0]                                   wr_i,
-    input  logic           [PHASES-1:0]                                   bc4_i,
+    input  logic           [PHASES-1:0]                                   short_burst_i,
     input  logic           [PHASES-1:0]                                   ref_i,
     input  logic           [PHASES-1:0]                                   mrs_i,
     input  logic           [PHASES-1:0]                                   zqcl_i,
@@ -71,12 +71,12 @@ module ddr3_rank_state
   logic      [ FawDepth-1:0][DT_CNT_W-1:0] act_cnt_d;
   logic      [ DT_CNT_W-1:0]               rd_cnt_q;
   logic      [ DT_CNT_W-1:0]               rd_cnt_d;
-  logic                                    rd_bc4_q;
-  logic                                    rd_bc4_d;
+  logic                                    rd_short_burst_q;
+  logic                                    rd_short_burst_d;
   logic      [ DT_CNT_W-1:0]               wr_cnt_q;
   logic      [ DT_CNT_W-1:0]               wr_cnt_d;
-  logic                                    wr_bc4_q;
-  logic                                    wr_bc4_d;
+  logic                                    wr_short_burst_q;
+  logic                                    wr_short_burst_d;
   logic      [ DT_CNT_W-1:0]               ref_cnt_q;
   logic      [ DT_CNT_W-1:0]               ref_cnt_d;
   logic      [ DT_CNT_W-1:0]               mrs_cnt_q;
@@ -99,37 +99,40 @@ module ddr3_rank_state
   // ---------------------------------------------------------------------------------------------
   // Per-slot view of the latest events' attributes
   // ---------------------------------------------------------------------------------------------
-  logic      [     PHASES:0]               rd_bc4_at;
-  logic      [     PHASES:0]               wr_bc4_at;
+  logic      [     PHASES:0]               rd_short_burst_at;
+  logic      [     PHASES:0]               wr_short_burst_at;
   zq_kind_e  [     PHASES:0]               zq_kind_at;
   logic      [     PHASES:0]               zq_pending_at;
   cke_kind_e [     PHASES:0]               cke_kind_at;
   logic      [   PHASES-1:0]               zq_event;
   logic      [   PHASES-1:0]               cke_event;
   logic      [   PHASES-1:0]               gap_event;
+  logic      [   PHASES-1:0]               gap_start;
 
   always_comb begin
-    logic      rd_bc4;
-    logic      wr_bc4;
+    logic      rd_short_burst;
+    logic      wr_short_burst;
     zq_kind_e  zq_kind;
     logic      zq_pending;
     cke_kind_e cke_kind;
-    rd_bc4     = rd_bc4_q;
-    wr_bc4     = wr_bc4_q;
-    zq_kind    = zq_kind_q;
-    zq_pending = zq_pending_q;
-    cke_kind   = cke_kind_q;
+    logic      armed;
+    rd_short_burst = rd_short_burst_q;
+    wr_short_burst = wr_short_burst_q;
+    zq_kind        = zq_kind_q;
+    zq_pending     = zq_pending_q;
+    cke_kind       = cke_kind_q;
+    armed          = armed_q;
     for (int slot = 0; slot < PHASES; slot++) begin
-      rd_bc4_at[slot]     = rd_bc4;
-      wr_bc4_at[slot]     = wr_bc4;
-      zq_kind_at[slot]    = zq_kind;
-      zq_pending_at[slot] = zq_pending;
-      cke_kind_at[slot]   = cke_kind;
+      rd_short_burst_at[slot] = rd_short_burst;
+      wr_short_burst_at[slot] = wr_short_burst;
+      zq_kind_at[slot]        = zq_kind;
+      zq_pending_at[slot]     = zq_pending;
+      cke_kind_at[slot]       = cke_kind;
       if (rd_i[slot]) begin
-        rd_bc4 = bc4_i[slot];
+        rd_short_burst = short_burst_i[slot];
       end
       if (wr_i[slot]) begin
-        wr_bc4 = bc4_i[slot];
+        wr_short_burst = short_burst_i[slot];
       end
       if (zqcl_i[slot]) begin
         zq_kind    = zq_pending ? ZQ_INIT : ZQ_OPER;
@@ -145,12 +148,18 @@ module ddr3_rank_state
       zq_event[slot]  = zqcl_i[slot] || zqcs_i[slot];
       cke_event[slot] = cke_fall_i[slot] || cke_rise_i[slot];
       gap_event[slot] = ref_i[slot] || srx_i[slot];
+      // A disarmed gap is armed by the first ACT as well: from then on rows hold data that
+      // needs refreshing. An ACT is no refresh, so it never restarts an armed gap.
+      gap_start[slot] = gap_event[slot] || (act_i[slot] && !armed);
+      if (gap_start[slot]) begin
+        armed = 1'b1;
+      end
     end
-    rd_bc4_at[PHASES]     = rd_bc4;
-    wr_bc4_at[PHASES]     = wr_bc4;
-    zq_kind_at[PHASES]    = zq_kind;
-    zq_pending_at[PHASES] = zq_pending;
-    cke_kind_at[PHASES]   = cke_kind;
+    rd_short_burst_at[PHASES] = rd_short_burst;
+    wr_short_burst_at[PHASES] = wr_short_burst;
+    zq_kind_at[PHASES]        = zq_kind;
+    zq_pending_at[PHASES]     = zq_pending;
+    cke_kind_at[PHASES]       = cke_kind;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -178,80 +187,80 @@ module ddr3_rank_state
       end
     end
 
-    rd_cnt_d     = next_count(rd_cnt_q, rd_i);
-    rd_bc4_d     = rd_bc4_at[PHASES];
-    wr_cnt_d     = next_count(wr_cnt_q, wr_i);
-    wr_bc4_d     = wr_bc4_at[PHASES];
-    ref_cnt_d    = next_count(ref_cnt_q, ref_i);
-    mrs_cnt_d    = next_count(mrs_cnt_q, mrs_i);
-    zq_cnt_d     = next_count(zq_cnt_q, zq_event);
-    zq_kind_d    = zq_kind_at[PHASES];
-    zq_pending_d = zq_pending_at[PHASES];
-    cke_cnt_d    = next_count(cke_cnt_q, cke_event);
-    cke_kind_d   = cke_kind_at[PHASES];
+    rd_cnt_d         = next_count(rd_cnt_q, rd_i);
+    rd_short_burst_d = rd_short_burst_at[PHASES];
+    wr_cnt_d         = next_count(wr_cnt_q, wr_i);
+    wr_short_burst_d = wr_short_burst_at[PHASES];
+    ref_cnt_d        = next_count(ref_cnt_q, ref_i);
+    mrs_cnt_d        = next_count(mrs_cnt_q, mrs_i);
+    zq_cnt_d         = next_count(zq_cnt_q, zq_event);
+    zq_kind_d        = zq_kind_at[PHASES];
+    zq_pending_d     = zq_pending_at[PHASES];
+    cke_cnt_d        = next_count(cke_cnt_q, cke_event);
+    cke_kind_d       = cke_kind_at[PHASES];
 
-    // The refresh gap runs from the latest REF or SRX and stands still in self-refresh, where
-    // the DRAM refreshes itself.
-    gap_cnt_d    = (gap_cnt_q > GapMax - GapStep) ? GapMax : gap_cnt_q + GapStep;
+    // The refresh gap runs from the latest REF or SRX, or from the ACT that armed it, and
+    // stands still in self-refresh, where the DRAM refreshes itself.
+    gap_cnt_d        = (gap_cnt_q > GapMax - GapStep) ? GapMax : gap_cnt_q + GapStep;
     if (self_ref_end_i) begin
       gap_cnt_d = '0;
     end
     for (int slot = 0; slot < PHASES; slot++) begin
-      if (gap_event[slot]) begin
+      if (gap_start[slot]) begin
         gap_cnt_d = DT_RCNT_W'(PHASES - slot);
       end
     end
-    armed_d = armed_q || (gap_event != '0);
+    armed_d = armed_q || (gap_start != '0);
 
     if (dram_rst_i) begin
-      act_cnt_d    = {FawDepth{CountMax}};
-      rd_cnt_d     = CountMax;
-      rd_bc4_d     = 1'b0;
-      wr_cnt_d     = CountMax;
-      wr_bc4_d     = 1'b0;
-      ref_cnt_d    = CountMax;
-      mrs_cnt_d    = CountMax;
-      zq_cnt_d     = CountMax;
-      zq_kind_d    = ZQ_OPER;
-      zq_pending_d = 1'b1;
-      cke_cnt_d    = CountMax;
-      cke_kind_d   = CKE_FELL;
-      gap_cnt_d    = '0;
-      armed_d      = 1'b0;
+      act_cnt_d        = {FawDepth{CountMax}};
+      rd_cnt_d         = CountMax;
+      rd_short_burst_d = 1'b0;
+      wr_cnt_d         = CountMax;
+      wr_short_burst_d = 1'b0;
+      ref_cnt_d        = CountMax;
+      mrs_cnt_d        = CountMax;
+      zq_cnt_d         = CountMax;
+      zq_kind_d        = ZQ_OPER;
+      zq_pending_d     = 1'b1;
+      cke_cnt_d        = CountMax;
+      cke_kind_d       = CKE_FELL;
+      gap_cnt_d        = '0;
+      armed_d          = 1'b0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      act_cnt_q    <= {FawDepth{CountMax}};
-      rd_cnt_q     <= CountMax;
-      rd_bc4_q     <= 1'b0;
-      wr_cnt_q     <= CountMax;
-      wr_bc4_q     <= 1'b0;
-      ref_cnt_q    <= CountMax;
-      mrs_cnt_q    <= CountMax;
-      zq_cnt_q     <= CountMax;
-      zq_kind_q    <= ZQ_OPER;
-      zq_pending_q <= 1'b0;
-      cke_cnt_q    <= CountMax;
-      cke_kind_q   <= CKE_FELL;
-      gap_cnt_q    <= '0;
-      armed_q      <= 1'b0;
+      act_cnt_q        <= {FawDepth{CountMax}};
+      rd_cnt_q         <= CountMax;
+      rd_short_burst_q <= 1'b0;
+      wr_cnt_q         <= CountMax;
+      wr_short_burst_q <= 1'b0;
+      ref_cnt_q        <= CountMax;
+      mrs_cnt_q        <= CountMax;
+      zq_cnt_q         <= CountMax;
+      zq_kind_q        <= ZQ_OPER;
+      zq_pending_q     <= 1'b0;
+      cke_cnt_q        <= CountMax;
+      cke_kind_q       <= CKE_FELL;
+      gap_cnt_q        <= '0;
+      armed_q          <= 1'b0;
     end else begin
-      act_cnt_q    <= act_cnt_d;
-      rd_cnt_q     <= rd_cnt_d;
-      rd_bc4_q     <= rd_bc4_d;
-      wr_cnt_q     <= wr_cnt_d;
-      wr_bc4_q     <= wr_bc4_d;
-      ref_cnt_q    <= ref_cnt_d;
-      mrs_cnt_q    <= mrs_cnt_d;
-      zq_cnt_q     <= zq_cnt_d;
-      zq_kind_q    <= zq_kind_d;
-      zq_pending_q <= zq_pending_d;
-      cke_cnt_q    <= cke_cnt_d;
-      cke_kind_q   <= cke_kind_d;
-      gap_cnt_q    <= gap_cnt_d;
-      armed_q      <= armed_d;
+      act_cnt_q        <= act_cnt_d;
+      rd_cnt_q         <= rd_cnt_d;
+      rd_short_burst_q <= rd_short_burst_d;
+      wr_cnt_q         <= wr_cnt_d;
+      wr_short_burst_q <= wr_short_burst_d;
+      ref_cnt_q        <= ref_cnt_d;
+      mrs_cnt_q        <= mrs_cnt_d;
+      zq_cnt_q         <= zq_cnt_d;
+      zq_kind_q        <= zq_kind_d;
+      zq_pending_q     <= zq_pending_d;
+      cke_cnt_q        <= cke_cnt_d;
+      cke_kind_q       <= cke_kind_d;
+      gap_cnt_q        <= gap_cnt_d;
+      armed_q          <= armed_d;
     end
   end
 
@@ -369,11 +378,11 @@ module ddr3_rank_state
       viol_o[slot][DR_TCCD] = (rd_i[slot] || wr_i[slot]) && chk[DT_CNT_W];
       short_o[slot][DR_TCCD] = chk[DT_CNT_W-1:0];
 
-      chk = ddr3_dist_check(wr_ev, slot, wr_cnt_q, wtr_lims[wr_bc4_at[slot]]);
+      chk = ddr3_dist_check(wr_ev, slot, wr_cnt_q, wtr_lims[wr_short_burst_at[slot]]);
       viol_o[slot][DR_TWTR] = rd_i[slot] && chk[DT_CNT_W];
       short_o[slot][DR_TWTR] = chk[DT_CNT_W-1:0];
 
-      chk = ddr3_dist_check(rd_ev, slot, rd_cnt_q, rtw_lims[rd_bc4_at[slot]]);
+      chk = ddr3_dist_check(rd_ev, slot, rd_cnt_q, rtw_lims[rd_short_burst_at[slot]]);
       viol_o[slot][DR_TRTW] = wr_i[slot] && chk[DT_CNT_W];
       short_o[slot][DR_TRTW] = chk[DT_CNT_W-1:0];
 
@@ -418,10 +427,11 @@ module ddr3_rank_state
       viol_o[slot][DR_TCKE] = (cke_fall_i[slot] || cke_rise_i[slot]) && chk[DT_CNT_W];
       short_o[slot][DR_TCKE] = chk[DT_CNT_W-1:0];
 
-      // Refresh owed: the slot where the gap since the last REF or SRX first exceeds 9 x tREFI.
+      // Refresh owed: the slot where the gap since the last REF or SRX (or the arming ACT)
+      // first exceeds 9 x tREFI.
       gap_same = 1'b0;
       for (int unsigned earlier = 0; earlier < slot; earlier++) begin
-        gap_same = gap_same || gap_event[earlier];
+        gap_same = gap_same || gap_start[earlier];
       end
       viol_o[slot][DR_REFRESH_OWED] = armed_q && !gap_same && !self_ref_i[slot] &&
           (gap_cnt_q == lim_i[slot].refi9);
@@ -455,6 +465,25 @@ module ddr3_rank_state
   // A DRAM reset disarms the refresh gap and leaves the ZQ initialisation pending.
   a_reset_disarms :
   assert property (dram_rst_i |=> !armed_q && zq_pending_q);
+  // Any executed ACT leaves the gap armed; the ACT that arms it starts the gap inside its
+  // cycle, so the gap is then at most one cycle long.
+  a_act_arms :
+  assert property (!dram_rst_i && (act_i != '0) |=> armed_q);
+  a_act_starts_gap :
+  assert property (!dram_rst_i && !armed_q && (act_i != '0) && (gap_event == '0) |=>
+                   (gap_cnt_q <= GapStep));
+  // An armed gap only grows, by one cycle, unless a REF, an SRX, self-refresh or a DRAM reset
+  // restarts it: an ACT is no refresh.
+  a_armed_gap_grows :
+  assert property (!dram_rst_i && armed_q && (gap_event == '0) && !self_ref_end_i &&
+                   (gap_cnt_q <= GapMax - GapStep) |=> gap_cnt_q == $past(
+      gap_cnt_q
+  ) + GapStep);
+  // A disarmed gap raises nothing.
+  for (genvar slot = 0; slot < PHASES; slot++) begin : gen_gap_asserts
+    a_disarmed_quiet :
+    assert property (!armed_q |-> !viol_o[slot][DR_REFRESH_OWED]);
+  end
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -50,7 +50,7 @@ module ddr3_rules
   logic [RANKS-1:0][PHASES-1:0] cke_low;
   logic [RANKS-1:0][PHASES-1:0] reserved;
   logic [RANKS-1:0][PHASES-1:0] ap;
-  logic [RANKS-1:0][PHASES-1:0] bc4;
+  logic [RANKS-1:0][PHASES-1:0] short_burst;
   logic [RANKS-1:0]             self_ref_end;
 
   // Decoded in D (the mode unit), so that every check starts from flops.
@@ -76,7 +76,7 @@ module ddr3_rules
         cke_low[rank][slot] = mode_i.exec.cke_low[rank][slot];
         reserved[rank][slot] = mode_i.exec.reserved[rank][slot];
         ap[rank][slot] = mode_i.exec.ap[slot];
-        bc4[rank][slot] = mode_i.exec.bc4[slot];
+        short_burst[rank][slot] = mode_i.exec.short_burst[rank][slot];
       end
       self_ref_end[rank] = mode_i.exec.self_ref_end[rank];
     end
@@ -117,22 +117,22 @@ module ddr3_rules
       ddr3_bank_state #(
           .PHASES(PHASES)
       ) u_bank (
-          .clk_i     (clk_i),
-          .rst_ni    (rst_ni),
-          .dram_rst_i(mode_i.dram_rst),
-          .act_i     (bank_act),
-          .rd_i      (bank_rd),
-          .wr_i      (bank_wr),
-          .pre_i     (bank_pre),
-          .refc_i    (refc[rank]),
-          .ap_i      (ap[rank]),
-          .bc4_i     (bc4[rank]),
-          .lim_i     (mode_i.lim[PHASES-1:0]),
-          .rlim_i    (rank_lim),
-          .act_cnt_o (bank_act_cnt[rank][bank]),
-          .open_o    (bank_open[rank][bank]),
-          .viol_o    (bank_viol[rank][bank]),
-          .short_o   (bank_short[rank][bank])
+          .clk_i        (clk_i),
+          .rst_ni       (rst_ni),
+          .dram_rst_i   (mode_i.dram_rst),
+          .act_i        (bank_act),
+          .rd_i         (bank_rd),
+          .wr_i         (bank_wr),
+          .pre_i        (bank_pre),
+          .refc_i       (refc[rank]),
+          .ap_i         (ap[rank]),
+          .short_burst_i(short_burst[rank]),
+          .lim_i        (mode_i.lim[PHASES-1:0]),
+          .rlim_i       (rank_lim),
+          .act_cnt_o    (bank_act_cnt[rank][bank]),
+          .open_o       (bank_open[rank][bank]),
+          .viol_o       (bank_viol[rank][bank]),
+          .short_o      (bank_short[rank][bank])
       );
     end
 
@@ -145,7 +145,7 @@ module ddr3_rules
         .act_i         (act[rank]),
         .rd_i          (rd[rank]),
         .wr_i          (wr[rank]),
-        .bc4_i         (bc4[rank]),
+        .short_burst_i (short_burst[rank]),
         .ref_i         (ref_stay[rank]),
         .mrs_i         (mrs[rank]),
         .zqcl_i        (zqcl[rank]),

@@ -59,9 +59,11 @@ Command"): no check, and no precharge event (an UNKNOWN bank still becomes IDLE)
 as a PRE on every bank of the rank.
 
 Events per bank: ACT; precharge (PRE or PREA of an OPEN bank); RD or RDA; WR or WRA, with its
-``bc4``. Events per rank: the last four ACTs; RD with ``bc4``; WR with ``bc4``; REF (not
-SRE); MRS; ZQ with its kind (ZQCL while the initialisation is pending, ZQCL, ZQCS); CKE
-change with its kind (fall, PDX, SRX); refresh gap (REF or SRX).
+burst term. Events per rank: the last four ACTs; RD with its burst term; WR with its burst
+term; REF (not SRE); MRS; ZQ with its kind (ZQCL while the initialisation is pending, ZQCL,
+ZQCS); CKE change with its kind (fall, PDX, SRX); refresh gap (REF or SRX, and the first ACT
+while the gap is disarmed). The burst term of a RD or WR is ``short_burst`` of the mode unit
+(:doc:`decode`), decoded in D: 2 when the rank's MR0 selects BC4 fixed, else 4.
 
 Rules
 -----
@@ -117,7 +119,8 @@ fault                     checked at                                   violated 
 ``TCKE`` (22)             CKE fall (PDE, SRE)                          d(CKE, rank) < tCKE               4.17; 4.16
                           CKE rise: PDX; SRX                           d(CKE, rank) < tCKE; < tCKESR
 ``REFRESH_OWED`` (23)     the slot whose distance to the rank's last   armed, not in self-refresh        4.15: at most 8 REF postponed, 9 x
-                          REF or SRX is 9 x tREFI + 1                                                    tREFI between surrounding REFs
+                          REF or SRX, or to the ACT that armed the                                       tREFI between surrounding REFs
+                          gap, is 9 x tREFI + 1
 ========================= ============================================ ================================= ==========================================
 
 Notes:
@@ -125,7 +128,7 @@ Notes:
 * tRCD - AL and the other limits are floored at 0. AL + max(tRTP, 4): the 8n prefetch makes
   the burst term 4 nCK for BL8 and BC4 alike (section 4.13, "READ to PRECHARGE").
 * The latest event of a class dominates: with tCCD of 4 nCK met, an earlier write's burst
-  ends no later than the latest one's, so only the latest event's ``bc4`` is kept.
+  ends no later than the latest one's, so only the latest event's burst term is kept.
 * A burst chopped on the fly (A12 low) still counts 4 nCK in every turnaround and recovery
   rule; ``bc4`` in the decoded command and the history says what the controller asked for.
   The latest event of a class keeps its burst term (2 or 4) with it.
@@ -167,19 +170,24 @@ choice that depends on bank state (which of the three tRP sources applies) selec
 results, not compare operands.
 
 Measured for ``ddr3_rules`` alone at PHASES 4 and RANKS 2 (Yosys with ABC on the ASAP7
-slow-corner libraries, OpenSTA before placement: inputs 80 ps after the clock, 150 ps kept
-for the receiving unit, wires not modelled, the reset net excluded as the layout flow buffers
-it): worst path 1.70 ns of the 2.00 ns cycle, from an elapsed-time counter through its
-compare, the fault ORs and the first-violation select to ``viol_o.shortfall``; about 80,000
-cells. The D stage (decode and mode tracking, same settings) needs 1.14 ns. The layout flow
-has not been run on the block.
+slow-corner libraries, OpenSTA before placement: inputs 80 ps after the clock, 150 ps kept for
+the receiving unit, wires not modelled, the reset net excluded as the layout flow buffers it):
+worst path 1.63 ns of the 2.00 ns cycle, from an executed-command flop of D (a WR) through a
+distance check's event select, the fault ORs and the first-violation select to ``viol_o.code``;
+about 80,000 cells. From the burst-term flops of a bank through the limit select and the tWR
+compare to ``viol_o``: 1.60 ns; the refresh gap's update (arming ACT included): 1.00 ns. The D
+stage (decode and mode tracking, ``short_burst`` included, same settings) needs 1.19 ns. The
+layout flow has not been run on the block.
 
 Test points
 -----------
 
-Every rule at L and L - 1 nCK with the earlier event in an earlier cycle and in an earlier
-slot of the same cycle, for every slot pair; every rule with each of BL8, BC4 fixed and BC4 by
-A12, AL 0, CL-1 and CL-2 where the limit uses them; PREA with one violating bank among
-several; a command to one rank while another is in power-down or self-refresh; CKE changes
-at slot 0; the refresh gap at 9 x tREFI and 9 x tREFI + 1; reset in operation; a COMMIT
-between two commands of one rule.
+Every rule at L and L - 1 nCK with the earlier event in an earlier cycle and in an earlier slot
+of the same cycle, for every slot pair; every rule with each of BL8, BC4 fixed and BC4 by A12
+(timed as BL8: at the BL8 limit and one below it), AL 0, CL-1 and CL-2 where the limit uses
+them; the burst term of a write or read kept across an MRS that changes MR0's BL; PREA with one
+violating bank among several; a command to one rank while another is in power-down or
+self-refresh; CKE changes at slot 0; the refresh gap at 9 x tREFI and 9 x tREFI + 1, armed by a
+REF, by an SRX and by the first ACT after ``rst_ni`` and after a DRAM reset (ACTs in an armed
+gap restart nothing, a REF in the same cycle after the arming ACT does); reset in operation; a
+COMMIT between two commands of one rule.

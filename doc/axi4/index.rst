@@ -3,7 +3,7 @@ AXI4 protocol checker bank (``axi4_checker``)
 
 A companion block of survey-probe, usable alone. It watches one AXI4 interface, all five
 channels (AW, W, B, AR, R), and checks the protocol rules of the AMBA AXI protocol
-specification ("AMBA AXI and ACE Protocol Specification", ARM IHI 0022, the AXI4 chapters of
+specification ("AMBA AXI and ACE Protocol Specification", the AXI4 chapters of
 Part A), each rule its own fault code. It shares with survey_probe only the common pieces
 (:doc:`../common/index`).
 

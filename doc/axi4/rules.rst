@@ -3,7 +3,7 @@ Rules and fault codes
 
 Each rule is its own fault code (``AF_*`` in ``axi4_pkg``) with an enable bit, a sticky bit
 and a counter (:doc:`status`). Sections are of the AMBA AXI and ACE Protocol Specification
-(ARM IHI 0022), Part A, AXI4.
+Part A, AXI4.
 
 Terms, per channel X, for cycle N (the cycle on the pins; the rule is evaluated in N's E
 cycle from the tap flops):

@@ -26,7 +26,7 @@ checker alone is no DRAM reset and must not force a running controller's banks i
 Decode (``ddr3_decode``)
 ------------------------
 
-Command truth table (JEDEC DDR3 SDRAM Standard, JESD79-3, section 4.1 "Command Truth
+Command truth table (JEDEC DDR3 SDRAM Standard, section 4.1 "Command Truth
 Table"), for the ranks whose ``cs_n`` is low (``rank_mask``; ``rank`` is the lowest):
 
 =========== ======= ======= ======= ============================================
@@ -56,7 +56,7 @@ combination a meaning, so the reserved cases are MRS opcodes the standard marks 
 "must be programmed to 0", which a controller never sends legally:
 
 ===================================== ==============================================================
-MRS case                              why reserved (JESD79-3 section 3.4 "Mode Register")
+MRS case                              why reserved (DDR3 SDRAM Standard, section 3.4 "Mode Register")
 ===================================== ==============================================================
 BA2 = 1                               BA2 is reserved for future use and must be 0 in an MRS
 MR0 (BA = 0), A1:A0 = 11              BL encoding 11 is reserved
@@ -108,7 +108,7 @@ a register after reset or while ``dfi_reset_n`` is low, that register's values c
 active configuration (``bl_mode``, ``cl``, ``nwr``; ``al_mode``; ``cwl``).
 
 ========= ================= ===================================================================
-register  field             decoding (JESD79-3 sections 3.4.2 to 3.4.4)
+register  field             decoding (DDR3 SDRAM Standard, sections 3.4.2 to 3.4.4)
 ========= ================= ===================================================================
 MR0       BL, A1:A0         00 BL8, 01 on the fly, 10 BC4
 MR0       CL, A6:A4 and A2  A2 = 0: CL = 4 + A6:A4 (5 to 11); A2 = 1: CL = 12 + A6:A4 (12 to 16)

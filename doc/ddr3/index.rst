@@ -3,7 +3,7 @@ DDR3 command-timing checker (``ddr3_timing_checker``)
 
 A companion block of survey-probe, usable alone. It watches the command side of a DDR3
 controller's DFI interface and checks every command against the timing and bank-state rules
-of the DDR3 SDRAM standard (JEDEC DDR3 SDRAM Standard, JESD79-3), per bank and per rank,
+of the DDR3 SDRAM standard (JEDEC DDR3 SDRAM Standard), per bank and per rank,
 exact to the DRAM clock (nCK). The case it is built for: a precharge issued too soon after
 the previous command to its bank. It shares with survey_probe only the common pieces
 (:doc:`../common/index`).

@@ -7,7 +7,7 @@ kind of state: ``ddr3_bank_state`` (per rank and bank: bank state, counters, and
 that PREA or a REF-class command makes on every bank: tRP, tRAS, tRTP, tWR, ACT_OPEN,
 CMD_CLOSED), ``ddr3_rank_state`` (per rank: counters and rank checks) and ``ddr3_rules``
 (what each rank executes, tRCD and tRC on the addressed bank's ACT counter, fault vector,
-first violation). Standard cited: JEDEC DDR3 SDRAM Standard, JESD79-3.
+first violation). Standard cited: JEDEC DDR3 SDRAM Standard.
 
 Distances
 ---------
@@ -77,7 +77,7 @@ set by MRS uses the shorter ones). Limits are the configuration's, in nCK;
 AL, CL, CWL, WL, RL and nWR the rank's tracked mode (:doc:`decode`).
 
 ========================= ============================================ ================================= ==========================================
-fault                     checked at                                   violated when                     standard (JESD79-3)
+fault                     checked at                                   violated when                     DDR3 SDRAM Standard
 ========================= ============================================ ================================= ==========================================
 ``ACT_OPEN`` (0)          ACT                                          bank OPEN                         3.1 "Simplified State Diagram", 4.11
                                                                                                          "ACTIVE Command"
@@ -145,7 +145,7 @@ Notes:
   is already late). A commit that lowers tREFI below a running gap raises nothing for it.
 * Not checked: power-down entry timings (tACTPDEN, tRDPDEN, tWRPDEN and the like), tXPDLL,
   tXPR and the initialisation sequence, write leveling, MPR and DLL-off rules, rank-to-rank
-  turnaround (not a JESD79-3 limit).
+  turnaround (not a limit of the standard).
 
 Outputs
 -------

@@ -10,8 +10,7 @@ Method
   unique``, run with ``+verilator+rand+reset+2`` and a fixed seed). The generic build-and-run
   helper is ``common/tests/cmn_runner.py``; builds go to ``build/``.
 * Expected values come from the Python reference model in ``ddr3/tests/ddr3_model``,
-  written from this specification and the DDR3 standard (JEDEC DDR3 SDRAM Standard,
-  JESD79-3), not from the RTL. It keeps absolute nCK times of the latest events instead of
+  written from this specification and the DDR3 standard (JEDEC DDR3 SDRAM Standard), not from the RTL. It keeps absolute nCK times of the latest events instead of
   the design's saturating counters, so a distance is a difference of two times; it steps one
   DFI cycle at a time through decode, mode tracking and every rule, slot by slot, then
   status, history, configuration and the register map (``top.py``).
@@ -24,17 +23,30 @@ Method
   time per bank and rank, set from the standard's command-to-command delays when a command
   is issued (with the tRAS lockout of auto-precharge and the power-down entry delays the
   checker does not check), and issues a command in the nCK it becomes legal often enough
-  that every rule is met exactly at its boundary, in every slot. With ``p_violate`` it lets
+  that every rule is met exactly at its boundary, in every slot. It times a burst chopped on
+  the fly (A12 low) as a BL8 and uses BL/2 = 2 only under BC4 fixed, and it refreshes every
+  rank within 9 x tREFI of its first ACT after a reset. With ``p_violate`` it lets
   commands go one nCK early now and then: violations of one nCK inside realistic traffic.
-  Where :doc:`rules` reads the standard leniently (every BC4 burst counts 2 nCK, the
-  refresh gap restarts at a self-refresh exit), the controller uses the same reading, so its
-  traffic is legal for the checker but not always for a DRAM.
+  Where :doc:`rules` reads the standard leniently (the refresh gap restarts at a
+  self-refresh exit), the controller uses the same reading, so its traffic is legal for the
+  checker but not always for a DRAM.
 * Directed schedules (``scenarios.py``) put every timing rule at its limit L (no fault)
   and at L - 1 (one fault of that rule, shortfall 1), the earlier event in every slot q of
   its cycle, under the default limits (pairs across cycles), small limits (pairs inside one
   DFI cycle), both lengthened by 0 to PHASES - 1 nCK so that every slot pair (q, p) occurs,
-  and the mode variants AL = CL - 1, AL = CL - 2 with BC4 fixed, and BC4 by A12. Each case
-  states its intent; the bench checks the model agrees with it before comparing the design.
+  and the mode variants AL = CL - 1, AL = CL - 2 with BC4 fixed, and BC4 by A12 (timed as
+  BL8). Burst-term cases put every rule with BL/2 (tWR at PRE and PREA, tRP at ACT and REF
+  after a WRA, tWTR, read to write) at L - 1 and L with bursts chopped on the fly and with BC4
+  fixed, the burst in every slot, across DFI cycles and, for the read-to-write turnaround (the
+  only one whose limit can be below PHASES: the others are at least WL + 3 nCK), within one
+  cycle; with an MRS changing MR0's burst length between the burst and the checked command;
+  and, with two ranks, one WR and RD to both ranks whose MR0 differ. Refresh-arming cases open a row after a DRAM reset or after ``rst_ni`` alone and
+  never refresh (one fault, in the slot 9 x tREFI + 1 after the ACT) or refresh at 9 x tREFI
+  (none), stay in initialisation (MRS, ZQCL, no ACT) for longer than 9 x tREFI (none), and
+  show that an ACT in a gap armed by a REF or an SRX restarts nothing. A case may start after
+  ``rst_ni`` alone instead of a DRAM reset: the bench then resets the checker before it. Each
+  case states its intent; the bench checks the model agrees with it before comparing the
+  design.
 * Every bench has a cycle watchdog, asserts reset in operation, drives bad input, and
   compares the design with the model in every cycle.
 
@@ -70,10 +82,28 @@ model                   truth table, burst chop by mode, CKE events, MR0/MR2 fie
                         WR, WR to PRE, tFAW, refresh postponed 8 times (legal) and 9
                         (fault, once per gap), first-violation order, worked by hand at
                         DDR3-1600K; every directed case hits its rule; the legal
-                        controller raises no fault at PHASES 1, 2, 4 and RANKS 1, 2;
-                        validation reasons; history freeze and record
-rules: rule_<rule>      one case per rule family (29): L and L - 1 in every slot pair and
-                        variant above, design = model every cycle
+                        controller raises no fault at PHASES 1, 2, 4 and RANKS 1, 2,
+                        also with on-the-fly and BC4 fixed bursts and a short tREFI; the
+                        burst term (BC4 on the fly as BL8, BC4 fixed as 2, kept across an
+                        MRS) of tWTR, read to write, tWR and WRA to ACT; the refresh gap
+                        armed by the first ACT after a DRAM reset and after ``rst_ni``, not
+                        by an initialisation; validation reasons; history freeze and record
+rules: rule_<rule>      one case per rule family (30, the refresh gap armed by the first
+                        ACT after a DRAM reset among them): L and L - 1 in every slot pair
+                        and variant above, design = model every cycle
+rules: burst_term...    every rule with BL/2 (tWR at PRE and PREA, WRA to ACT and to REF,
+                        tWTR, read to write) at L - 1 (one fault, shortfall 1) and L (none):
+                        on-the-fly bursts chopped by A12 at the BL8 limit, BC4 fixed at its
+                        shorter one, the burst in every slot, across cycles and (read to
+                        write) within one; the burst term kept across an MRS to MR0; a
+                        WR and a RD to two ranks whose MR0 differ: the fault on the
+                        on-the-fly rank alone
+rules: refresh_arm...   after ``rst_ni`` alone an ACT and no REF (fault at 9 x tREFI + 1),
+                        an ACT and a REF at 9 x tREFI (none), the ACT in every slot; an
+                        initialisation of more than 9 x tREFI after a DRAM reset and after
+                        ``rst_ni`` (none), after a gap armed by an ACT; a REF or an SRX, an
+                        ACT, then the REF at 9 x tREFI or one nCK later; with two ranks, an
+                        ACT to rank 1 alone
 rules: state_and_mode   ACT to an open bank, RD/WR to closed and auto-precharging banks,
                         REF/MRS/ZQ with a bank open, every reserved MRS case in every
                         slot and its legal neighbours, commands with CKE low and with CKE
@@ -92,8 +122,9 @@ rules: random_commands  unconstrained random slots (every encoding, CKE toggles,
 rules: reset_in_op...   rst_ni twice during legal traffic
 rules: perturbed        legal traffic with commands one nCK early
 top: identification     identification and parameter words, reset configuration
-top: rule_violations    every directed case of the rules bench and the state cases through
-                        the whole pipeline: the configuration committed over the register
+top: rule_violations    every directed case of the rules bench (rule, state, burst-term and
+                        refresh-arming cases; ``rst_ni`` before those that start from it)
+                        through the whole pipeline: the configuration committed over the register
                         port, ``trig_o`` within 3 cycles, the first-violation record
                         (info, address, shortfall, 64-bit nCK time), sticky bits, the
                         code's counter and ``REG_STATUS`` read back, then CLEAR
@@ -130,7 +161,16 @@ Collected with cocotb-coverage in the top bench (database written to the build f
 * ``top.command_x_slot``: every decoded command (CKE events and reserved included) in every
   slot of the build;
 * ``top.rule_pair``: every timing rule (tRCD to REFRESH_OWED) violated with its earlier
-  event in slot q and the violating command in slot p, for every (q, p) of the build.
+  event in slot q and the violating command in slot p, for every (q, p) of the build;
+* ``top.burst_term``: rule with BL/2 (tWR at PRE and at PREA, WRA to ACT and to REF, tWTR,
+  read to write) x burst mode
+  (chopped on the fly, BC4 fixed) x short or at, across cycles; read to write within one
+  cycle (PHASES 2 and 4); tWTR and read to write with the burst term kept across an MRS
+  (BL8 to BC4 fixed and back); tWTR of one WR and RD to two ranks, one on the fly and one
+  BC4 fixed (RANKS 2);
+* ``top.refresh_arm``: arming event (first ACT, first ACT of rank 1 of two, REF then ACT,
+  SRX then ACT, none in an initialisation) x reset (DRAM reset, ``rst_ni`` alone) x outcome
+  (fault at 9 x tREFI + 1, none), every combination the cases above make.
 
 ``cover_points`` fails if any of them has an empty bin.
 
@@ -144,16 +184,22 @@ shows when it is fixed. None at the last run.
 Last run
 --------
 
-``pytest ddr3/tests`` from empty build folders, two build jobs: 181 passed (43 model, 105
-rules bench over three builds, 33 top bench over three builds), no known failure, in 4 to 5
-minutes (the six builds take about 3 of them). ``trig_o`` followed every violation in
-N + 3, the specification's figure; ``top.rule``, ``top.command_x_slot`` and
-``top.rule_pair`` were full in every top build.
+``pytest ddr3/tests`` from empty build folders, two build jobs: 196 passed (49 model, 114
+rules bench over three builds, 33 top bench over three builds), no known failure, in 5.5
+minutes on a shared, heavily loaded machine (the six builds take about 3 of them, the
+simulations about 2.3). ``trig_o`` followed every violation within 3 cycles (the top bench
+fails otherwise); ``top.rule``, ``top.command_x_slot``, ``top.rule_pair``,
+``top.burst_term`` and ``top.refresh_arm`` were full in every top build. The burst-term and
+refresh-arming cases, and the updated on-the-fly variants of tWR, WRA to ACT, tWTR and read
+to write, fail against the rules as they were before on-the-fly bursts were timed as BL8 and
+the first ACT armed the refresh gap (checked once on the rules builds (2, 2, 14) and
+(4, 1, 16)).
 
 Line coverage was measured once, outside ``make test``, with Verilator on the (2, 1, 16)
-top and (2, 2, 14) rules builds: 94.8 % of the lines of ``ddr3/rtl`` and ``common/rtl``.
-The lines not hit are functions evaluated at elaboration, the saturation of a limit sum,
-and the pending-commit and CANCEL paths, which a COMMIT that lands at once never takes.
+top and (2, 2, 14) rules builds, before that change: 94.8 % of the lines of ``ddr3/rtl`` and
+``common/rtl``. The lines not hit are functions evaluated at elaboration, the saturation of
+a limit sum, and the pending-commit and CANCEL paths, which a COMMIT that lands at once never
+takes. It has not been measured again since.
 
 Not run
 -------

@@ -5,7 +5,7 @@ from dataclasses import dataclass
 from .defs import (ACT, BL_BC4, BL_OTF, MRS, NOP, PDE, PDX, PRE, PREA, RD, REF, RSVD, SRE,
                    SRX, WR, ZQCL, ZQCS)
 
-# ras_n, cas_n, we_n of each bus command (JESD79-3 section 4.1, command truth table).
+# ras_n, cas_n, we_n of each bus command (DDR3 SDRAM Standard section 4.1, command truth table).
 BUS_CODES = {MRS: 0b000, REF: 0b001, PRE: 0b010, ACT: 0b011, WR: 0b100, RD: 0b101,
              ZQCL: 0b110, NOP: 0b111}
 CODE_TO_BUS = {code: cmd for cmd, code in BUS_CODES.items()}
@@ -74,7 +74,7 @@ def encode(cmd: int, rank_mask: int, cke: int, ranks: int, bank: int = 0, addr: 
 
 
 def mrs_reserved(bank: int, opcode: int) -> bool:
-    """MRS cases the standard marks reserved (JESD79-3 section 3.4, mode registers)."""
+    """MRS cases the standard marks reserved (DDR3 SDRAM Standard section 3.4, mode registers)."""
     if bank & 0x4:
         return True
     if bank == 0:

@@ -27,7 +27,7 @@ BL_BL8, BL_OTF, BL_BC4, BL_RSVD = range(4)
 
 
 def mr0_cl(opcode: int) -> int:
-    """CAS latency of an MR0 opcode: A[6:4] and A2 (JESD79-3, mode register MR0)."""
+    """CAS latency of an MR0 opcode: A[6:4] and A2 (DDR3 SDRAM Standard, mode register MR0)."""
     return 4 + ((opcode >> 4) & 0x7) + 8 * ((opcode >> 2) & 1)
 
 

@@ -383,6 +383,11 @@ class LegalController:
             if len(rank.acts) == 4:
                 rank.act_ok = max(rank.act_ok, rank.acts[0] + cfg.t_faw)
             rank.pde_ok = max(rank.pde_ok, now + 1)
+            if rank.gap_start is None:
+                # The first ACT after a reset arms the refresh gap: the first REF is due
+                # within 9 x tREFI of it.
+                rank.gap_start = now
+                rank.ref_target = min(rank.ref_target, now + 9 * cfg.t_refi)
             slot = encode(ACT, mask, cke_word, self.ranks, bank=bank, addr=bk.row)
         elif cmd in (RD, WR):
             bk = rank.banks[bank]
@@ -394,7 +399,8 @@ class LegalController:
             a12 = 0 if chop else 1
             if bl_mode != BL_OTF:
                 a12 = self.rng.getrandbits(1)  # ignored by the DRAM outside on-the-fly mode
-            half = 2 if chop else 4
+            # BL/2 is 2 only under BC4 fixed: a burst chopped on the fly times as a BL8.
+            half = 2 if bl_mode == BL_BC4 else 4
             ap = int("ap" in self.features and self.rng.random() < 0.2)
             column = self.rng.getrandbits(10) & ~0x7
             if cmd == RD:

@@ -7,8 +7,8 @@ counters): a distance is the difference of two times, and "no event yet" never v
 from dataclasses import dataclass, field
 
 from .decode import Decoded, decode_slot
-from .defs import (ACT, BANKS, BL_BL8, BL_RSVD, F, MRS, NOP, PRE, PREA, RD, REF, RSVD, SRE,
-                   WR, ZQCL, ZQCS, Config, mr0_cl, mr0_nwr, mr1_al_mode, mr2_cwl)
+from .defs import (ACT, BANKS, BL_BC4, BL_BL8, BL_RSVD, F, MRS, NOP, PRE, PREA, RD, REF, RSVD,
+                   SRE, WR, ZQCL, ZQCS, Config, mr0_cl, mr0_nwr, mr1_al_mode, mr2_cwl)
 
 UNKNOWN, IDLE, OPEN, AUTO = range(4)
 # CKE change kinds and ZQ kinds.
@@ -54,7 +54,7 @@ class BankState:
     t_pre: int | None = None
     t_rd: int | None = None
     t_wr: int | None = None
-    wr_bc4: int = 0
+    wr_half: int = 4  # burst term BL/2 of the latest WR or WRA
 
 
 @dataclass
@@ -62,9 +62,9 @@ class RankState:
     banks: list = field(default_factory=lambda: [BankState() for _ in range(BANKS)])
     acts: list = field(default_factory=list)  # times of the latest four ACTs
     t_rd: int | None = None
-    rd_bc4: int = 0
+    rd_half: int = 4  # burst term BL/2 of the latest RD
     t_wr: int | None = None
-    wr_bc4: int = 0
+    wr_half: int = 4  # burst term BL/2 of the latest WR
     t_ref: int | None = None
     t_mrs: int | None = None
     t_zq: int | None = None
@@ -72,7 +72,7 @@ class RankState:
     zq_init_pending: bool = False
     t_cke: int | None = None
     cke_kind: int = CKE_FALL
-    gap_start: int | None = None  # latest REF or SRX; None: disarmed
+    gap_start: int | None = None  # latest REF or SRX, or the arming ACT; None: disarmed
     gap_faulted: bool = False
     mode: RankMode = field(default_factory=RankMode)
 
@@ -162,7 +162,8 @@ class RulesModel:
             in_sr = (dec.self_ref >> r) & 1
             selected = (dec.rank_mask >> r) & 1 and dec.bus != NOP
 
-            # Refresh gap: the slot whose distance to the latest REF or SRX is 9 x tREFI + 1.
+            # Refresh gap: the slot whose distance to the latest REF or SRX (or to the ACT
+            # that armed it) is 9 x tREFI + 1.
             if rs.gap_start is not None and not rs.gap_faulted and not in_sr:
                 if now - rs.gap_start == 9 * cfg.t_refi + 1:
                     fault(r, F["REFRESH_OWED"])
@@ -237,8 +238,7 @@ class RulesModel:
             if bk.state == AUTO and not bk.auto_by_wr:
                 return dist(now, bk.t_rd), mode["al"] + max(cfg.t_rtp, 4) + cfg.t_rp
             if bk.state == AUTO:
-                half = 2 if bk.wr_bc4 else 4
-                return dist(now, bk.t_wr), mode["wl"] + half + mode["nwr"] + cfg.t_rp
+                return dist(now, bk.t_wr), mode["wl"] + bk.wr_half + mode["nwr"] + cfg.t_rp
             return None, 0
 
         if cmd == ACT:
@@ -253,30 +253,36 @@ class RulesModel:
             bank.state = OPEN
             bank.t_act = now
             rs.acts = (rs.acts + [now])[-4:]
+            if rs.gap_start is None:
+                # The first ACT after a reset arms the refresh gap; it is no refresh.
+                rs.gap_start = now
+                rs.gap_faulted = False
         elif cmd in (RD, WR):
             if bank.state in (IDLE, AUTO):
                 fault(r, F["CMD_CLOSED"])
             check(r, F["TRCD"], dist(now, bank.t_act), floor0(cfg.t_rcd - mode["al"]))
             if cmd == RD:
                 check(r, F["TCCD"], dist(now, rs.t_rd), cfg.t_ccd)
-                half = 2 if rs.wr_bc4 else 4
-                check(r, F["TWTR"], dist(now, rs.t_wr), floor0(mode["wl"] + half + cfg.t_wtr))
+                check(r, F["TWTR"], dist(now, rs.t_wr),
+                      floor0(mode["wl"] + rs.wr_half + cfg.t_wtr))
             else:
                 check(r, F["TCCD"], dist(now, rs.t_wr), cfg.t_ccd)
-                half = 2 if rs.rd_bc4 else 4
                 check(r, F["TRTW"], dist(now, rs.t_rd),
-                      floor0(mode["rl"] + half + 2 - mode["wl"]))
+                      floor0(mode["rl"] + rs.rd_half + 2 - mode["wl"]))
             if bank.state == UNKNOWN:
                 bank.state = OPEN
+            # BL/2 is 2 only under BC4 fixed in the rank's MR0: a burst chopped on the fly
+            # (A12 low) is timed as a BL8. The event keeps its burst term.
+            half = 2 if mode["bl_mode"] == BL_BC4 else 4
             if cmd == RD:
                 bank.t_rd = now
                 rs.t_rd = now
-                rs.rd_bc4 = dec.bc4
+                rs.rd_half = half
             else:
                 bank.t_wr = now
-                bank.wr_bc4 = dec.bc4
+                bank.wr_half = half
                 rs.t_wr = now
-                rs.wr_bc4 = dec.bc4
+                rs.wr_half = half
             if dec.ap:
                 bank.state = AUTO
                 bank.auto_by_wr = cmd == WR
@@ -286,7 +292,7 @@ class RulesModel:
             for index in targets:
                 bk = rs.banks[index]
                 if bk.state == OPEN:
-                    half = 2 if bk.wr_bc4 else 4
+                    half = bk.wr_half
                     for code, distance, limit in (
                             ("TRAS", dist(now, bk.t_act), cfg.t_ras),
                             ("TRTP", dist(now, bk.t_rd), mode["al"] + max(cfg.t_rtp, 4)),

@@ -8,8 +8,8 @@ case also states its intent (the rule it violates, or none), which the model mus
 from dataclasses import dataclass, field
 
 from .decode import Slot, encode
-from .defs import (ACT, BL_BC4, BL_OTF, F, MRS, PRE, PREA, RD, REF, SRE, WR, ZQCL, ZQCS,
-                   Config, default_config, mr0_opcode, mr2_opcode)
+from .defs import (ACT, BL_BC4, BL_BL8, BL_OTF, F, MRS, PRE, PREA, RD, REF, SRE, WR, ZQCL,
+                   ZQCS, Config, default_config, mr0_opcode, mr1_opcode, mr2_opcode)
 
 RESET_CYCLES = 1  # DRAM reset cycles at the start of a schedule
 CKE_ON = 8  # nCK after the DRAM reset at which CKE rises (a power-down exit for the checker)
@@ -25,6 +25,9 @@ class Schedule:
     cke: dict = field(default_factory=dict)  # rank -> list of (nCK, level)
     cfg_changes: list = field(default_factory=list)  # (nCK of first checked cycle, Config)
     end: int = 0
+    # True: the case starts after a reset of the checker alone (rst_ni), with no DRAM reset
+    # and CKE high throughout its first cycles; the bench pulses rst_ni before it.
+    rst_only: bool = False
 
     def at(self, time: int, cmd: int, rank: int = 0, bank: int = 0, addr: int = 0, ap: int = 0,
            a12: int = 1, mask: int | None = None):
@@ -54,7 +57,7 @@ class Schedule:
                 nck = cycle * self.phases + slot - self.offset()
                 cke = 0
                 for rank in range(self.ranks):
-                    level = 1 if nck >= CKE_ON else 0
+                    level = 1 if nck >= CKE_ON or self.rst_only else 0
                     for when, value in sorted(self.cke.get(rank, [])):
                         if nck >= when:
                             level = value
@@ -72,7 +75,8 @@ class Schedule:
             for when, new_cfg in changes:
                 if first >= when:
                     cfg = new_cfg
-            out.append((slots, 0 if cycle < RESET_CYCLES else 1, cfg))
+            dram_reset = cycle < RESET_CYCLES and not self.rst_only
+            out.append((slots, 0 if dram_reset else 1, cfg))
         return out
 
 
@@ -84,6 +88,7 @@ class Case:
     shortfall: int = 0
     slot_q: int | None = None  # slot of the earlier event of a rule case
     family: str = ""  # the rule maker of a rule case
+    cover: tuple | None = None  # (cover point, bin) the case hits, for the top bench
 
 
 def _sched(phases, ranks, cfg):
@@ -157,8 +162,9 @@ def _a12(cfg) -> int:
 
 
 def _half(cfg) -> int:
-    """BL/2 of the bursts of a case."""
-    return 2 if cfg.bl_mode in (BL_BC4, BL_OTF) else 4
+    """BL/2 of the bursts of a case: 2 only under BC4 fixed; a burst chopped on the fly
+    (A12 low) is timed as a BL8."""
+    return 2 if cfg.bl_mode == BL_BC4 else 4
 
 
 def make_trcd(phases, ranks, cfg, q, short):
@@ -436,10 +442,16 @@ def make_tckesr(phases, ranks, cfg, q, short):
     return Case("tckesr", s, F["TCKE"] if short else None, short)
 
 
-def make_refresh(phases, ranks, cfg, q, short):
-    """REF, then the next REF after eight postponed (9 x tREFI: legal) or one nCK later."""
+def _refresh_cfg(cfg):
+    """A short tREFI for the refresh-gap cases (the default one gives gaps of 56,160 nCK)."""
     if cfg.t_refi > 100:
         cfg = cfg.copy(t_refi=40 + cfg.t_refi % 8, t_rfc=20)
+    return cfg
+
+
+def make_refresh(phases, ranks, cfg, q, short):
+    """REF, then the next REF after eight postponed (9 x tREFI: legal) or one nCK later."""
+    cfg = _refresh_cfg(cfg)
     s = _sched(phases, ranks, cfg)
     t0 = _place(phases, q, START)
     s.at(t0, REF)
@@ -447,11 +459,282 @@ def make_refresh(phases, ranks, cfg, q, short):
     return Case("refresh", s, F["REFRESH_OWED"] if short else None, 0)
 
 
+def make_refresh_act(phases, ranks, cfg, q, short):
+    """The first ACT after the DRAM reset arms the refresh gap (a second ACT restarts nothing):
+    a REF 9 x tREFI after the first ACT is legal; with no REF at all, one fault in the slot
+    9 x tREFI + 1 after it."""
+    cfg = _refresh_cfg(cfg)
+    s = _sched(phases, ranks, cfg)
+    t0 = _place(phases, q, START)
+    window = 9 * cfg.t_refi
+    s.at(t0, ACT, bank=3, addr=0x2A5)
+    s.at(t0 + cfg.t_rrd, ACT, bank=4, addr=0x1C)
+    s.at(t0 + cfg.t_rrd + cfg.t_ras, PREA)
+    if short:
+        s.end = max(s.end, t0 + window + 2)
+    else:
+        s.at(t0 + window, REF)
+    case = Case("refresh_act", s, F["REFRESH_OWED"] if short else None, 0)
+    case.cover = (COVER_REFRESH, ("act", "dram_reset", "fault" if short else "none"))
+    return case
+
+
 RULE_MAKERS = [make_trcd, make_trp, make_trp_prea_ref, make_trp_rda, make_trp_wra, make_tras,
                make_trc, make_trtp, make_twr, make_trrd, make_tfaw, make_tccd_rd, make_tccd_wr,
                make_twtr, make_trtw, make_trfc, make_tmrd, make_tmod, make_tmod_pde,
                make_tzqinit, make_tzqoper, make_tzqcs, make_txp, make_txs, make_txsdll,
-               make_tcke_pd, make_tcke_high, make_tckesr, make_refresh]
+               make_tcke_pd, make_tcke_high, make_tckesr, make_refresh, make_refresh_act]
+
+
+# ---------------------------------------------------------------------------------------------
+# Burst term BL/2: on-the-fly bursts chopped by A12 are timed as BL8, BC4 fixed by MR0 is not
+# ---------------------------------------------------------------------------------------------
+COVER_BURST = "top.burst_term"
+COVER_REFRESH = "top.refresh_arm"
+def make_trp_wra_ref(phases, ranks, cfg, q, short):
+    """WRA, then a REF: the tRP of a REF-class command to a bank closing by a WRA."""
+    s = _sched(phases, ranks, cfg)
+    t0 = _place(phases, q, START + max(cfg.t_rcd, 1))
+    s.at(START, ACT, bank=4)
+    s.at(t0, WR, bank=4, ap=1, a12=_a12(cfg))
+    s.at(t0 + _al(cfg) + cfg.cwl + _half(cfg) + cfg.nwr + cfg.t_rp - short, REF)
+    return Case("trp_wra_ref", s, F["TRP"] if short else None, short)
+
+
+def make_twr_prea(phases, ranks, cfg, q, short):
+    """WR to one of two open banks, then a PREA: tWR checked per bank of the PREA."""
+    s = _sched(phases, ranks, cfg)
+    t0 = _place(phases, q, START + 60)
+    s.at(START, ACT, bank=1)
+    s.at(START + cfg.t_rrd, ACT, bank=6)
+    s.at(t0, WR, bank=6, a12=_a12(cfg))
+    s.at(t0 + _al(cfg) + cfg.cwl + _half(cfg) + cfg.t_wr - short, PREA)
+    return Case("twr_prea", s, F["TWR"] if short else None, short)
+
+
+BURST_MAKERS = [make_twr, make_twr_prea, make_trp_wra, make_trp_wra_ref, make_twtr, make_trtw]
+BURST_MODES = {"otf": BL_OTF, "bc4": BL_BC4}
+KEPT_MODES = {"bl8_to_bc4": (BL_BL8, BL_BC4), "bc4_to_bl8": (BL_BC4, BL_BL8)}
+# One WR and one RD to two ranks at once: the rank that gets BC4 fixed by an MRS, the other
+# keeping the configured on-the-fly mode.
+TWO_RANK_MODES = {"r0_otf_r1_bc4": 1, "r0_bc4_r1_otf": 0}
+
+
+def burst_cover_bins(phases: int, ranks: int = 1) -> list:
+    """Bins of top.burst_term a build can hit: (rule, mode, where, short or at)."""
+    bins = [(maker.__name__.replace("make_", ""), mode, "across", kind)
+            for maker in BURST_MAKERS for mode in BURST_MODES for kind in ("short", "at")]
+    if phases > 1:
+        bins += [("trtw", mode, "within", kind) for mode in BURST_MODES
+                 for kind in ("short", "at")]
+    bins += [(rule, mode, "kept", kind) for rule in ("twtr", "trtw") for mode in KEPT_MODES
+             for kind in ("short", "at")]
+    if ranks > 1:
+        bins += [("twtr", mode, "two_ranks", kind) for mode in TWO_RANK_MODES
+                 for kind in ("short", "at")]
+    return bins
+
+
+def _burst_case(case, rule, mode, where, q, short):
+    kind = "short" if short else "at"
+    case.name = f"burst_{rule}_{mode}_{where}_q{q}_{kind}"
+    case.slot_q = q
+    case.family = "burst"
+    case.cover = (COVER_BURST, (rule, mode, where, kind))
+    return case
+
+
+def _make_twtr_kept(phases, ranks, cfg, q, short, before, after):
+    """WRA under MR0 `before`, an MRS to MR0 `after`, then a RD to another bank: the WR keeps
+    the burst term of its own mode. tWTR is long so that the MRS fits in between."""
+    cfg = cfg.copy(bl_mode=before, t_wtr=60)
+    s = _sched(phases, ranks, cfg)
+    half = 2 if before == BL_BC4 else 4
+    t0 = _place(phases, q, START + cfg.t_rcd)
+    s.at(START, ACT, bank=0)
+    s.at(t0, WR, bank=0, ap=1, a12=1)
+    t_mrs = t0 + cfg.cwl + half + cfg.nwr + cfg.t_rp + 1
+    s.at(t_mrs, MRS, bank=0, addr=mr0_opcode(after, cfg.cl, cfg.nwr))
+    s.at(t_mrs + cfg.t_mod, ACT, bank=1)
+    t_rd = t0 + cfg.cwl + half + cfg.t_wtr - short
+    assert t_rd >= t_mrs + cfg.t_mod + cfg.t_rcd
+    s.at(t_rd, RD, bank=1)
+    return Case("twtr_kept", s, F["TWTR"] if short else None, short)
+
+
+def _make_trtw_kept(phases, ranks, cfg, q, short, before, after):
+    """RDA under MR0 `before`, an MRS to MR0 `after` (same CL), then a WR to another bank: the
+    RD keeps its burst term. CL 16, CWL 5 and limits of 1 nCK make the turnaround the longest
+    distance of the case."""
+    cfg = cfg.copy(bl_mode=before, cl=16, cwl=5, t_rp=1, t_mod=1, t_rcd=1, t_rrd=1, t_rtp=1,
+                   t_rc=1, t_ras=1)
+    s = _sched(phases, ranks, cfg)
+    half = 2 if before == BL_BC4 else 4
+    t0 = _place(phases, q, START + 2)
+    s.at(START, ACT, bank=0)
+    s.at(t0, RD, bank=0, ap=1, a12=1)
+    t_mrs = t0 + max(cfg.t_rtp, 4) + cfg.t_rp
+    s.at(t_mrs, MRS, bank=0, addr=mr0_opcode(after, cfg.cl, cfg.nwr))
+    s.at(t_mrs + cfg.t_mod, ACT, bank=1)
+    t_wr = t0 + cfg.cl + half + 2 - cfg.cwl - short
+    assert t_wr >= t_mrs + cfg.t_mod + cfg.t_rcd
+    s.at(t_wr, WR, bank=1)
+    return Case("trtw_kept", s, F["TRTW"] if short else None, short)
+
+
+def _make_twtr_two_ranks(phases, ranks, cfg, q, short, bc4_rank):
+    """A WR chopped on the fly and a RD, each to both ranks, with rank `bc4_rank` switched to
+    BC4 fixed by an MRS: each rank times the WR with its own burst term, so the RD at the BL8
+    limit - 1 violates only on the on-the-fly rank."""
+    cfg = cfg.copy(bl_mode=BL_OTF)
+    s = _sched(phases, ranks, cfg)
+    s.at(START, MRS, rank=bc4_rank, bank=0, addr=mr0_opcode(BL_BC4, cfg.cl, cfg.nwr))
+    t_act = START + cfg.t_mod
+    s.at(t_act, ACT, bank=0, mask=0b11)
+    t0 = _place(phases, q, t_act + cfg.t_rcd)
+    s.at(t0, WR, bank=0, a12=0, mask=0b11)
+    s.at(t0 + cfg.cwl + 4 + cfg.t_wtr - short, RD, bank=0, mask=0b11)
+    return Case("twtr_two_ranks", s, F["TWTR"] if short else None, short)
+
+
+def burst_cases(phases: int, ranks: int = 1, hist_depth: int = 64) -> list:
+    """Every rule with a burst term (tWR at PRE and PREA, tRP after a WRA at ACT and REF, tWTR,
+    read to write) at L - 1 and L under on-the-fly bursts chopped by A12 (the BL8 limit) and
+    under BC4 fixed (the shorter one), the earlier burst in every slot; pairs
+    across DFI cycles, and within one cycle where the limit allows it (only the read-to-write
+    turnaround: the others are at least WL + 3 nCK, with WL at least 5); the burst term kept
+    across an MRS that changes MR0's burst length; with two ranks, one WR and RD to both whose
+    MR0 differ."""
+    base = default_config(hist_depth)
+    cases = []
+    for mode, bl_mode in BURST_MODES.items():
+        cfg = base.copy(bl_mode=bl_mode)
+        for maker in BURST_MAKERS:
+            rule = maker.__name__.replace("make_", "")
+            for q in range(phases):
+                for short in (1, 0):
+                    cases.append(_burst_case(maker(phases, ranks, cfg, q, short), rule, mode,
+                                             "across", q, short))
+        for cwl in range(5, 13):
+            small = base.copy(bl_mode=bl_mode, cl=5, cwl=cwl)
+            limit = small.cl + _half(small) + 2 - small.cwl
+            for short in (1, 0):
+                distance = limit - short
+                if distance < 1:
+                    continue
+                for q in range(phases - distance):
+                    case = make_trtw(phases, ranks, small, q, short)
+                    cases.append(_burst_case(case, "trtw", mode, "within", q, short))
+    for mode, (before, after) in KEPT_MODES.items():
+        for maker, rule in ((_make_twtr_kept, "twtr"), (_make_trtw_kept, "trtw")):
+            for q in range(phases):
+                for short in (1, 0):
+                    case = maker(phases, ranks, base, q, short, before, after)
+                    cases.append(_burst_case(case, rule, mode, "kept", q, short))
+    if ranks > 1:
+        for mode, bc4_rank in TWO_RANK_MODES.items():
+            for q in range(phases):
+                for short in (1, 0):
+                    case = _make_twtr_two_ranks(phases, ranks, base, q, short, bc4_rank)
+                    cases.append(_burst_case(case, "twtr", mode, "two_ranks", q, short))
+    return cases
+
+
+# ---------------------------------------------------------------------------------------------
+# Refresh gap armed by the first ACT after a reset, and not by initialisation
+# ---------------------------------------------------------------------------------------------
+def refresh_cover_bins(ranks: int) -> list:
+    """Bins of top.refresh_arm a build can hit: (arming event, reset, outcome)."""
+    bins = [("act", "dram_reset", "fault"), ("act", "dram_reset", "none"),
+            ("act", "rst_ni", "fault"), ("act", "rst_ni", "none"),
+            ("init", "dram_reset", "none"), ("init", "rst_ni", "none"),
+            ("ref_then_act", "dram_reset", "fault"), ("ref_then_act", "dram_reset", "none"),
+            ("srx", "dram_reset", "fault"), ("srx", "dram_reset", "none")]
+    if ranks > 1:
+        bins.append(("act_rank1", "dram_reset", "fault"))
+    return bins
+
+
+def _init_sequence(s: Schedule, cfg: Config, start: int) -> int:
+    """MR2, MR3, MR1, MR0 (the configured mode) and ZQCL; returns the ZQCL's nCK."""
+    for index, (bank, opcode) in enumerate(((2, mr2_opcode(cfg.cwl)), (3, 0),
+                                            (1, mr1_opcode(cfg.al_mode)),
+                                            (0, mr0_opcode(cfg.bl_mode, cfg.cl, cfg.nwr)))):
+        s.at(start + index * cfg.t_mrd, MRS, bank=bank, addr=opcode)
+    t_zq = start + 3 * cfg.t_mrd + cfg.t_mod
+    s.at(t_zq, ZQCL)
+    return t_zq
+
+
+def refresh_cases(phases: int, ranks: int = 1, hist_depth: int = 64) -> list:
+    """The refresh gap after a DRAM reset and after rst_ni alone: armed by the first ACT (a
+    fault in the slot 9 x tREFI + 1 after it when no REF comes, none for a REF at 9 x tREFI),
+    not by an initialisation (MRS, ZQCL) longer than 9 x tREFI; an ACT in a gap armed by a REF
+    or an SRX restarts nothing."""
+    cfg = default_config(hist_depth).copy(t_refi=40, t_rfc=20)
+    window = 9 * cfg.t_refi
+    cases = []
+
+    def add(case, cover):
+        case.cover = (COVER_REFRESH, cover)
+        cases.append(case)
+
+    for q in range(phases):
+        for short in (1, 0):
+            s = _sched(phases, ranks, cfg)
+            s.rst_only = True
+            t0 = _place(phases, q, START)
+            s.at(t0, ACT, bank=6, addr=0x3F0)
+            s.at(t0 + cfg.t_ras, PRE, bank=6)
+            if short:
+                s.end = max(s.end, t0 + window + 2)
+            else:
+                s.at(t0 + window, REF)
+            kind = "fault" if short else "none"
+            case = Case(f"refresh_rst_act_q{q}_{'never' if short else 'ref_at'}", s,
+                        F["REFRESH_OWED"] if short else None, 0, slot_q=q, family="refresh")
+            add(case, ("act", "rst_ni", kind))
+    # A gap armed by an ACT runs into the next case's DRAM reset, which disarms it: the
+    # initialisation after it raises nothing.
+    s = _sched(phases, ranks, cfg)
+    s.at(START, ACT, bank=0)
+    s.at(START + cfg.t_ras, PRE, bank=0)
+    cases.append(Case("refresh_act_then_dram_reset", s, None))
+    for rst_only in (False, True):
+        s = _sched(phases, ranks, cfg)
+        s.rst_only = rst_only
+        t_zq = _init_sequence(s, cfg, START)
+        zq_time = cfg.t_zqoper if rst_only else cfg.t_zqinit
+        t_act = max(t_zq + zq_time, START + window + 40)
+        s.at(t_act, ACT, bank=0)
+        reset = "rst_ni" if rst_only else "dram_reset"
+        add(Case(f"refresh_init_{reset}_no_act", s, None), ("init", reset, "none"))
+    for short in (1, 0):
+        kind = "fault" if short else "none"
+        s = _sched(phases, ranks, cfg)
+        s.at(START, REF)
+        s.at(START + cfg.t_rfc + 30, ACT, bank=2)
+        s.at(START + cfg.t_rfc + 30 + cfg.t_ras, PRE, bank=2)
+        s.at(START + window + short, REF)
+        add(Case(f"refresh_ref_then_act_{kind}", s, F["REFRESH_OWED"] if short else None, 0),
+            ("ref_then_act", "dram_reset", kind))
+        s = _sched(phases, ranks, cfg)
+        s.at(START, SRE)
+        s.set_cke(START, 0, 0)
+        t_srx = START + 100
+        s.set_cke(t_srx, 0, 1)
+        s.at(t_srx + cfg.t_xs, ACT, bank=1)
+        s.at(t_srx + cfg.t_xs + cfg.t_ras, PRE, bank=1)
+        s.at(t_srx + window + short, REF)
+        add(Case(f"refresh_srx_then_act_{kind}", s, F["REFRESH_OWED"] if short else None, 0),
+            ("srx", "dram_reset", kind))
+    if ranks > 1:
+        s = _sched(phases, ranks, cfg)
+        s.at(START, ACT, rank=1, bank=5)
+        s.end = max(s.end, START + window + 2)
+        add(Case("refresh_act_rank1_only", s, F["REFRESH_OWED"], 0),
+            ("act_rank1", "dram_reset", "fault"))
+    return cases
 
 
 # ---------------------------------------------------------------------------------------------
@@ -544,7 +827,7 @@ def state_cases(phases: int, ranks: int = 1, hist_depth: int = 64) -> list:
         s.at(t_act, ACT, bank=0)
         t_rd = t_act + cfg.t_rcd
         s.at(t_rd, RD, bank=0, a12=0)
-        limit = max(new_cl + 2 + 2 - new_cwl, 0)
+        limit = max(new_cl + 4 + 2 - new_cwl, 0)  # chopped on the fly: timed as BL8
         if limit >= 2:
             s.at(t_rd + limit - 1, WR, bank=0)
             cases.append(Case(f"mode_cl{new_cl}_cwl{new_cwl}_short", s, F["TRTW"], 1))

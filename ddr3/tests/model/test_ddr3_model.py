@@ -1,26 +1,28 @@
 """Plain pytest of the reference model against cases worked by hand from the DDR3 standard
-(JEDEC DDR3 SDRAM Standard, JESD79-3) at DDR3-1600K (11-11-11), and of the legal controller."""
+(JEDEC DDR3 SDRAM Standard) at DDR3-1600K (11-11-11), and of the legal controller."""
 
 import pytest
 
 from ddr3_model.decode import Slot, decode_slot, encode, mrs_reserved
 from ddr3_model.defs import (ACT, BL_BC4, BL_BL8, BL_OTF, CMD_NAMES, F, MRS, PDE, PDX,
                              PRE, PREA, RD, REF, SRE, SRX, WR, ZQCL, ZQCS,
-                             default_config, mr0_cl, mr0_nwr, mr0_opcode, mr2_cwl)
+                             default_config, mr0_cl, mr0_nwr, mr0_opcode, mr2_cwl,
+                             mr2_opcode)
 from ddr3_model.legal_ctrl import LegalController
 from ddr3_model.rules import RulesModel, first_violation
-from ddr3_model.scenarios import rule_cases, state_cases
+from ddr3_model.scenarios import burst_cases, refresh_cases, rule_cases, state_cases
 from ddr3_model.top import Access, CheckerModel, validate
 
 
-def run_times(phases, commands, cfg=None, ranks=1, tail=4):
+def run_times(phases, commands, cfg=None, ranks=1, tail=4, dram_reset=True):
     """Commands {nCK: (cmd, kwargs)} after a DRAM reset cycle and CKE high from nCK 0; returns
-    the violations as (nCK, code, shortfall)."""
+    the violations as (nCK, code, shortfall). dram_reset=False: after rst_ni alone, CKE high
+    throughout."""
     cfg = cfg or default_config()
     model = RulesModel(phases, ranks)
     all_ranks = (1 << ranks) - 1
-    idle = [Slot(cke=0, cs_n=all_ranks)] * phases
-    model.step(idle, 0, cfg)
+    idle = [Slot(cke=0 if dram_reset else all_ranks, cs_n=all_ranks)] * phases
+    model.step(idle, 0 if dram_reset else 1, cfg)
     # CKE rises at nCK -8 relative to the commands (a power-down exit, tXP long past).
     model.step([Slot(cke=all_ranks, cs_n=all_ranks)] * phases, 1, cfg)
     for _ in range(8):
@@ -48,7 +50,7 @@ def codes(result):
 
 
 # ---------------------------------------------------------------------------------------------
-# Decode (JESD79-3 section 4.1 command truth table; section 3.4 mode registers)
+# Decode (DDR3 SDRAM Standard section 4.1 command truth table; section 3.4 mode registers)
 # ---------------------------------------------------------------------------------------------
 @pytest.mark.parametrize("cmd,kwargs,want", [
     (ACT, {}, ACT), (RD, {}, RD), (WR, {}, WR), (PRE, {}, PRE), (PREA, {}, PREA),
@@ -169,6 +171,71 @@ def test_refresh_postponed_hand():
     assert [(t, c) for t, c, _ in alone] == [(56161, F["REFRESH_OWED"])]
 
 
+def test_burst_term_hand():
+    # BL/2 is 2 only under BC4 fixed; a burst chopped on the fly (A12 low) times as a BL8.
+    otf = default_config().copy(bl_mode=BL_OTF)
+    bc4 = default_config().copy(bl_mode=BL_BC4)
+    chop = {"bc4_a12": 0}
+    # WR to RD: 8 + 4 + 6 = 18 on the fly (chopped or not), 8 + 2 + 6 = 16 under BC4 fixed.
+    for cfg, a12, limit in ((otf, 0, 18), (otf, 1, 18), (bc4, 0, 16), (bc4, 1, 16)):
+        base = {0: (ACT, {}), 20: (WR, {"bc4_a12": a12})}
+        assert codes(run_times(2, {**base, 20 + limit: (RD, {})}, cfg)) == []
+        result = run_times(2, {**base, 19 + limit: (RD, {})}, cfg)
+        assert [(c, s) for _, c, s in result] == [(F["TWTR"], 1)], (cfg.bl_mode, a12)
+    # RD to WR: 11 + 4 + 2 - 8 = 9 on the fly, 11 + 2 + 2 - 8 = 7 under BC4 fixed.
+    for cfg, limit in ((otf, 9), (bc4, 7)):
+        base = {0: (ACT, {}), 20: (RD, chop)}
+        assert codes(run_times(2, {**base, 20 + limit: (WR, {})}, cfg)) == []
+        result = run_times(2, {**base, 19 + limit: (WR, {})}, cfg)
+        assert [(c, s) for _, c, s in result] == [(F["TRTW"], 1)]
+    # WR to PRE: 8 + 4 + 12 = 24 on the fly, 22 under BC4 fixed.
+    for cfg, limit in ((otf, 24), (bc4, 22)):
+        base = {0: (ACT, {}), 20: (WR, chop)}
+        assert codes(run_times(2, {**base, 20 + limit: (PRE, {})}, cfg)) == []
+        result = run_times(2, {**base, 19 + limit: (PRE, {})}, cfg)
+        assert [(c, s) for _, c, s in result] == [(F["TWR"], 1)]
+    # WRA to ACT: 8 + 4 + 12 + 11 = 35 on the fly, 33 under BC4 fixed (tDAL = nWR + tRP).
+    for cfg, limit in ((otf.copy(t_rc=1), 35), (bc4.copy(t_rc=1), 33)):
+        base = {0: (ACT, {}), 11: (WR, {"ap": 1, "bc4_a12": 0})}
+        assert codes(run_times(2, {**base, 11 + limit: (ACT, {})}, cfg)) == []
+        result = run_times(2, {**base, 10 + limit: (ACT, {})}, cfg)
+        assert [(c, s) for _, c, s in result] == [(F["TRP"], 1)]
+    # The decoded command still says the controller asked for a chop.
+    rd = encode(RD, 1, 1, 1, bc4_a12=0)
+    assert decode_slot(rd, 1, 1, 0, lambda r: BL_OTF).bc4 == 1
+
+
+def test_burst_term_kept_across_mrs_hand():
+    # WRA under BC4 fixed at 11 (burst term 2), MRS to BL8 at 45, ACT of bank 1 at 57: the RD
+    # is checked against WL + 2 + tWTR = 70 (tWTR 60), the WR's own burst term.
+    cfg = default_config().copy(bl_mode=BL_BC4, t_wtr=60)
+    base = {0: (ACT, {}), 11: (WR, {"ap": 1}),
+            45: (MRS, {"bank": 0, "addr": mr0_opcode(BL_BL8, 11, 12)}),
+            57: (ACT, {"bank": 1})}
+    assert codes(run_times(2, {**base, 81: (RD, {"bank": 1})}, cfg)) == []
+    result = run_times(2, {**base, 80: (RD, {"bank": 1})}, cfg)
+    assert [(c, s) for _, c, s in result] == [(F["TWTR"], 1)]
+
+
+@pytest.mark.parametrize("dram_reset", [True, False])
+def test_refresh_armed_by_act_hand(dram_reset):
+    # The first ACT after a reset arms the refresh gap: 9 x tREFI = 56160 nCK after it a REF
+    # is still legal; with none, one fault at 56161. A second ACT restarts nothing.
+    acts = {0: (ACT, {}), 5: (ACT, {"bank": 1}), 40: (PREA, {}), 30000: (ACT, {"bank": 2}),
+            30100: (PREA, {})}
+    assert codes(run_times(2, {**acts, 56160: (REF, {})}, dram_reset=dram_reset)) == []
+    never = run_times(2, {**acts, 70000: (MRS, {"bank": 3})}, dram_reset=dram_reset)
+    assert [(t, c) for t, c, _ in never] == [(56161, F["REFRESH_OWED"])]
+    # Initialisation only (MRS, ZQCL) for longer than 9 x tREFI: nothing armed, no fault; an
+    # ACT then arms the gap from its own nCK.
+    init = {0: (MRS, {"bank": 2, "addr": mr2_opcode(8)}), 4: (MRS, {"bank": 3}),
+            16: (ZQCL, {}), 60000: (ACT, {})}
+    assert codes(run_times(2, {**init, 60100: (PRE, {})}, dram_reset=dram_reset)) == []
+    late = run_times(2, {**init, 60100: (PRE, {}), 60000 + 56170: (REF, {})},
+                     dram_reset=dram_reset)
+    assert [(t, c) for t, c, _ in late] == [(60000 + 56161, F["REFRESH_OWED"])]
+
+
 def test_first_violation_order():
     cfg = default_config()
     model = RulesModel(2, 2)
@@ -189,19 +256,32 @@ def test_first_violation_order():
 # ---------------------------------------------------------------------------------------------
 @pytest.mark.parametrize("phases", [1, 2, 4])
 def test_directed_cases_hit_their_rule(phases):
-    for case in rule_cases(phases) + state_cases(phases):
-        model = RulesModel(phases, 1)
-        got = []
-        for slots, reset_n, cfg in case.schedule.build():
-            _, _, viols = model.step(slots, reset_n, cfg)
-            got += viols
-        found = sorted({v.code for v in got})
-        if case.code is None:
-            assert found == [], case.name
-        else:
-            assert found == [case.code], case.name
-            if case.shortfall:
-                assert got[0].shortfall == case.shortfall, case.name
+    for ranks in (1, 2):
+        cases = (rule_cases(phases, ranks) + state_cases(phases, ranks)
+                 + burst_cases(phases, ranks) + refresh_cases(phases, ranks))
+        for case in cases:
+            _check_case(phases, ranks, case)
+
+
+def _check_case(phases, ranks, case):
+    """The model gives exactly the case's intended rule (or none), with its shortfall; an
+    overdue refresh falls in the slot 9 x tREFI + 1 after the gap's start."""
+    model = RulesModel(phases, ranks)
+    got = []
+    for slots, reset_n, cfg in case.schedule.build():
+        _, _, viols = model.step(slots, reset_n, cfg)
+        got += [(viol, (model.cycle - 1) * phases + viol.slot - case.schedule.offset())
+                for viol in viols]
+    found = sorted({viol.code for viol, _ in got})
+    if case.code is None:
+        assert found == [], case.name
+        return
+    assert found == [case.code], case.name
+    if case.shortfall:
+        assert got[0][0].shortfall == case.shortfall, case.name
+    if case.name.startswith("refresh_rst_act") or case.family == "refresh_act":
+        first_act = min(t for t, entry in case.schedule.commands.items() if entry[0] == ACT)
+        assert got[0][1] == first_act + 9 * case.schedule.cfg.t_refi + 1, case.name
 
 
 @pytest.mark.parametrize("phases,ranks", [(1, 1), (2, 2), (4, 1), (4, 2)])
@@ -215,6 +295,25 @@ def test_legal_controller_raises_no_fault(phases, ranks):
     for name in ("ACT", "RD", "WR", "PRE", "REF", "MRS0", "ZQCS", "PDE", "PDX", "SRE", "SRX"):
         assert ctrl.issued.get(name, 0) > 0, name
     assert ctrl.boundary_hits > 100
+
+
+@pytest.mark.parametrize("phases,ranks", [(2, 1), (4, 2)])
+def test_legal_controller_burst_modes(phases, ranks):
+    # On-the-fly bursts, chopped or not, spaced as BL8 and BC4 fixed as BC4, from a DRAM
+    # reset, with a short tREFI so that the first ACT's refresh gap ends many times.
+    for bl_mode in (BL_OTF, BL_BC4):
+        cfg = default_config().copy(t_refi=150, t_rfc=60, t_xs=70, bl_mode=bl_mode)
+        ctrl = LegalController(phases, ranks, cfg, seed=phases + 5 * bl_mode)
+        model = RulesModel(phases, ranks)
+        model.step([Slot(cke=0, cs_n=(1 << ranks) - 1)] * phases, 0, cfg)
+        ctrl.dram_reset()
+        chopped = 0
+        for _ in range(5000):
+            decoded, vec, viols = model.step(ctrl.next_cycle(), 1, cfg)
+            assert vec == 0, viols
+            chopped += sum(1 for dec in decoded if dec.cmd in (RD, WR) and dec.bc4)
+        assert chopped > 50, bl_mode
+        assert ctrl.issued.get("REF", 0) > 5
 
 
 # ---------------------------------------------------------------------------------------------

@@ -7,16 +7,22 @@ import cocotb
 from ddr3_model.decode import Slot
 from ddr3_model.defs import FAULT_NAMES, default_config
 from ddr3_model.legal_ctrl import LegalController
-from ddr3_model.scenarios import RULE_MAKERS, rule_cases, state_cases
+from ddr3_model.scenarios import (RULE_MAKERS, burst_cases, refresh_cases, rule_cases,
+                                  state_cases)
 from ddr3_rules_env import Mismatch, RulesEnv
 
 SEED = 11
 
 
 async def run_cases(env: RulesEnv, cases, what: str):
-    """Run each case after its DRAM reset; check the case's intent against the model too."""
+    """Run each case after its DRAM reset (or after rst_ni alone); check the case's intent
+    against the model too."""
     intent_errors = []
     for case in cases:
+        if case.schedule.rst_only:
+            # Compare the last cycles of the previous case, then reset the checker alone.
+            await env.flush()
+            await env.reset_in_operation()
         seen = []
         for slots, reset_n, cfg in case.schedule.build():
             await env.cycle_step(slots, reset_n, cfg)
@@ -66,6 +72,27 @@ async def state_and_mode_cases(dut):
     env = RulesEnv(dut)
     await env.start()
     await run_cases(env, state_cases(env.phases, env.ranks), "state_and_mode_cases")
+
+
+@cocotb.test()
+async def burst_term_cases(dut):
+    """tWR (PRE, PREA), tRP after a WRA (ACT, REF), tWTR and read-to-write turnaround at
+    L - 1 and L with on-the-fly bursts chopped by A12 (timed as BL8) and with BC4 fixed,
+    across DFI cycles and within one; the burst term kept across an MRS that changes MR0's
+    burst length."""
+    env = RulesEnv(dut)
+    await env.start()
+    await run_cases(env, burst_cases(env.phases, env.ranks), "burst_term_cases")
+
+
+@cocotb.test()
+async def refresh_arm_cases(dut):
+    """The refresh gap armed by the first ACT after rst_ni alone (fault at 9 x tREFI + 1, none
+    for a REF at 9 x tREFI), not by an initialisation longer than 9 x tREFI after a DRAM reset
+    or rst_ni; ACTs in a gap armed by a REF or an SRX restart nothing; one rank of two."""
+    env = RulesEnv(dut)
+    await env.start()
+    await run_cases(env, refresh_cases(env.phases, env.ranks), "refresh_arm_cases")
 
 
 def _config_variants(rng: random.Random):

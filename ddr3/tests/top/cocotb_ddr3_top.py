@@ -10,9 +10,10 @@ import cocotb
 from ddr3_model.decode import Slot
 from ddr3_model.defs import FAULT_NAMES, NUM_FAULTS, default_config
 from ddr3_model.legal_ctrl import LegalController
-from ddr3_model.scenarios import rule_cases, state_cases
+from ddr3_model.scenarios import (COVER_BURST, COVER_REFRESH, burst_cases, burst_cover_bins,
+                                  refresh_cases, refresh_cover_bins, rule_cases, state_cases)
 from ddr3_model import top as T
-from ddr3_top_env import Mismatch, TopEnv, export_coverage, sample_slot_pair
+from ddr3_top_env import CASE_COVER, Mismatch, TopEnv, export_coverage, sample_slot_pair
 
 SEED = 5
 
@@ -93,16 +94,23 @@ async def identification(dut):
 async def rule_violations(dut):
     """Every rule at L - 1 (one fault) and L (none), in every slot pair, through the whole
     pipeline: trig_o within 3 cycles, fault_o, sticky bit, counter and the first-violation
-    record with its shortfall and nCK time read back, then CLEAR."""
+    record with its shortfall and nCK time read back, then CLEAR. The burst-term cases and the
+    refresh-arming cases (some after rst_ni alone) go the same way."""
     env = await start(dut)
     await env.write(T.REG_IRQ_ENABLE, 0x1F)
     cases = (rule_cases(env.phases, env.ranks, env.depth)
-             + state_cases(env.phases, env.ranks, env.depth))
+             + state_cases(env.phases, env.ranks, env.depth)
+             + burst_cases(env.phases, env.ranks, env.depth)
+             + refresh_cases(env.phases, env.ranks, env.depth))
     if os.environ.get("DDR3_QUICK"):
         cases = cases[::7]
     for case in cases:
         # A rule case's configuration goes in before its DRAM reset cycle.
         env.source = None
+        if case.schedule.rst_only:
+            # The checker alone is reset: registers and configuration back to reset values.
+            await env.reset_in_operation()
+            await env.write(T.REG_IRQ_ENABLE, 0x1F)
         if case.schedule.cfg != env.model.active:
             await commit(env, case.schedule.cfg)
             await env.write(T.REG_COMMAND, T.CMD_CLEAR)
@@ -120,6 +128,12 @@ async def rule_violations(dut):
             raise Mismatch(f"{case.name}: legal case, model record {want}")
         if case.code is not None and (want is None or want.code != case.code):
             raise Mismatch(f"{case.name}: model record {want}, intent {FAULT_NAMES[case.code]}")
+        if case.code is not None and case.shortfall and want.shortfall != case.shortfall:
+            raise Mismatch(f"{case.name}: model shortfall {want.shortfall}, intent "
+                           f"{case.shortfall}")
+        if case.cover is not None:
+            point, bin_ = case.cover
+            CASE_COVER[point](bin_)
         await env.write(T.REG_COMMAND, T.CMD_CLEAR)
         await env.write(T.REG_IRQ_PENDING, 0x1F)
         await env.idle(2)
@@ -450,6 +464,11 @@ async def cover_points(dut):
         # CKE events PDE/PDX/SRX and SRE count as commands in every slot.
         if slot < phases and hits == 0:
             missing.append(f"command {cmd} slot {slot}")
+    ranks = int(dut.RANKS.value)
+    for point, wanted in ((COVER_BURST, burst_cover_bins(phases, ranks)),
+                          (COVER_REFRESH, refresh_cover_bins(ranks))):
+        bins = coverage_db[point].detailed_coverage
+        missing += [f"{point} {bin_}" for bin_ in wanted if bins.get(bin_, 0) == 0]
     pairs = coverage_db["top.rule_pair"].detailed_coverage
     missing += [f"{FAULT_NAMES[code]} slots {q}->{p}" for (code, q, p), hits in pairs.items()
                 if q < phases and p < phases and hits == 0]

@@ -9,6 +9,8 @@ from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
 from ddr3_model.decode import Slot, pack_slots
 from ddr3_model.defs import CMD_NAMES, NUM_FAULTS
 from ddr3_model.layout import pack, unpack
+from ddr3_model.scenarios import (COVER_BURST, COVER_REFRESH, burst_cover_bins,
+                                  refresh_cover_bins)
 from ddr3_model.top import Access, CheckerModel
 
 REQ_LAYOUT = [("req", 1), ("we", 1), ("addr", 16), ("wdata", 32), ("id", 4)]
@@ -43,6 +45,21 @@ TIMING_CODES = list(range(5, NUM_FAULTS))
             bins=[(c, q, p) for c in TIMING_CODES for q in range(4) for p in range(4)])
 def sample_slot_pair(code, q, p):
     pass
+
+
+# Cover points of the burst-term and refresh-arming cases: each case names its bin (rule,
+# burst mode, where the pair sits, short or at; arming event, reset, outcome).
+@CoverPoint(COVER_BURST, xf=lambda bin_: bin_, bins=burst_cover_bins(4, 2))
+def sample_burst_term(bin_):
+    pass
+
+
+@CoverPoint(COVER_REFRESH, xf=lambda bin_: bin_, bins=refresh_cover_bins(2))
+def sample_refresh_arm(bin_):
+    pass
+
+
+CASE_COVER = {COVER_BURST: sample_burst_term, COVER_REFRESH: sample_refresh_arm}
 
 
 class TopEnv:

@@ -91,7 +91,7 @@ The top bench prints these as `[make test] top bench, <case>: ...` lines and fai
 
 | target | required | measured | by |
 |---|---|---|---|
-| rules | every injected violation of every rule caught at limit - 1 nCK in every slot pair, none at the limit; no fault on long legal traffic | DDR3_TEST_FIGURE | `make test` (`ddr3/tests`) |
+| rules | every injected violation of every rule caught at limit - 1 nCK in every slot pair, none at the limit; no fault on long legal traffic | 196 cases pass: 49 of the model, 114 in the rules bench at (PHASES, RANKS, ROW_W) = (1, 1, 16), (2, 2, 14), (4, 1, 16), 33 in the top bench at PHASES 2, 1 and 4; every timing rule at limit - 1 nCK (one fault, its record and shortfall) and at the limit (none), within one DFI cycle and across cycles, in every slot pair; legal-controller traffic with every rule at its boundary raises no fault | `make test` (`ddr3/tests`) |
 | `trig_o` | within 3 DFI cycles of the violating command's cycle | 3 cycles on every violation | `make test` (top bench) |
 | clock | 500 MHz on ASAP7 | before placement (ideal clock, no wires): 33,402 standard cells and one `fakeram7_64x256`, worst setup slack +654 ps, the time base's incrementer the worst register path | `make synth-ddr3` |
 
@@ -99,7 +99,7 @@ The top bench prints these as `[make test] top bench, <case>: ...` lines and fai
 
 | target | required | measured | by |
 |---|---|---|---|
-| rules | every rule's injected violation caught, none on its nearest legal case; no fault on long legal random traffic | AXI4_TEST_FIGURE | `make test` (`axi4/tests`) |
+| rules | every rule's injected violation caught, none on its nearest legal case; no fault on long legal random traffic | 1,173 cases pass: 575 of the model, the rest in the top bench at (DATA_W, ID_W) = (64, 4), (32, 4), (128, 4), (64, 8): each rule's directed violation with its record, and its nearest legal case; legal random traffic of every burst type, length and size with back-pressure on all five channels raises no fault | `make test` (`axi4/tests`) |
 | `trig_o` | within 2 cycles of the violating handshake | 2 cycles on every violation | `make test` (top bench) |
 | clock | 500 MHz on ASAP7 | before placement (ideal clock, no wires): 39,279 standard cells and one `fakeram7_64x256`, worst setup slack +873 ps, the time base's incrementer the worst register path | `make synth-axi4` |
 

@@ -1,2 +1,3 @@
-# Simulation models of hard macros; testbenches only, never synthesized.
-fakeram_256x128.sv
+# Simulation models of hard macros; testbenches only, never synthesized. The macro models are
+# common to every block of the project.
+../../common/tests/models/fakeram_256x128.sv

@@ -7,11 +7,11 @@ from pathlib import Path
 
 import pytest
 
-from sp_runner import BUILD, MODELS, RTL, run_cases
+from sp_runner import BUILD, MODELS, RTL, read_file_list, run_cases
 
 SOURCES = [RTL / "survey_probe_pkg.sv", RTL / "sp_trace_ram.sv", RTL / "sp_trace_buf.sv",
            Path(__file__).resolve().parent / "tb_trace_buf.sv"]
-MACRO_SOURCES = SOURCES + [MODELS / "fakeram_256x128.sv"]
+MACRO_SOURCES = SOURCES + read_file_list(MODELS / "models.f")
 
 # In the cocotb module's order; random_initial_state first meets the simulator's random state.
 ALL_CASES = ["random_initial_state", "pre_count_0", "pre_count_1", "pre_count_half",

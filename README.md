@@ -31,8 +31,8 @@ of another block.
 | time base | `common/rtl/cmn_timebase.sv` | 64-bit free-running, loadable by software; records keep its low 28 bits |
 | top | `rtl/survey_probe.sv` | the units wired, port structs as type parameters, `trig_o`, `fault_o`, `irq_o` from flops |
 
-The macro's simulation model is the project's own, `tests/models/fakeram_256x128.sv`, kept
-out of the synthesis file list. Bound property modules in `formal/` carry the proved
+The macro simulation models are the project's own, in `common/tests/models/` (listed for
+survey_probe by `tests/models/models.f`), kept out of the synthesis file lists. Bound property modules in `formal/` carry the proved
 properties into every bench.
 
 ## Build and test

@@ -134,3 +134,4 @@ The top bench prints these as `[make test] top bench, <case>: ...` lines and fai
 | AXI4: a reset of the checker alone during traffic (ARESETn high) raises false faults for transactions in flight; VALID_RESET is not checked in the first cycle after the checker's own reset | the checker cannot see transactions from before its reset; the specification makes a quiet interface at the checker's reset the integrator's obligation |
 | AXI4: the RTL's assertions are not guarded against the state before the first reset | a bench must hold reset from time 0, as every bench here does |
 | AXI4: DATA_W 256 to 1024 and HIST_DEPTH above 64 are built by `make elab` but not simulated; USER_W above 0 only at DATA_W 32 | the benches build DATA_W 32, 64, 128 and ID_W 8 |
+| DDR3 and AXI4: the two slaves, configuration units and tops still repeat their wiring of the common pieces, and `axi4_checker.sv` repeats its per-channel wiring (the `duplicates` tool lists them) | the logic that is the same lives in `common/rtl/`; what is left is hook-up code that differs per block in names and fields |

@@ -91,6 +91,26 @@ DFI pins in that S1 cycle are the first ones checked under the new set. CANCEL t
 pending commit. A staged write is accepted whenever it does not share the cycle of a COMMIT
 (one request per cycle guarantees that).
 
+Default set (``ddr3_cfg_default()``): the DDR3-1600K bin (CL-tRCD-tRP 11-11-11, tCK 1.25 ns)
+of a 4 Gb x8 device (1 KB page), from the JEDEC DDR3 SDRAM Standard, section 13.2 "Speed
+Bins" and section 13.3 "Timing Parameters by Speed Bin", each time in ns rounded up to whole
+nCK:
+
+========================= ========== ========================= ==========
+limit                     nCK        limit                     nCK
+========================= ========== ========================= ==========
+CL, CWL, AL               11, 8, 0   tWTR (7.5 ns)             6
+burst mode, nWR           BL8, 12    tRFC (260 ns)             208
+tRCD, tRP                 11, 11     tMRD, tMOD (15 ns)        4, 12
+tRAS (35 ns)              28         tZQinit, tZQoper, tZQCS   512, 256, 64
+tRC (48.75 ns)            39         tXP (6 ns)                5
+tRTP (7.5 ns)             6          tXS (tRFC + 10 ns)        216
+tWR (15 ns)               12         tXSDLL                    512
+tRRD (6 ns)               5          tCKE (5 ns), tCKESR       4, 5
+tFAW (30 ns)              24         tREFI (7.8 us)            6240
+tCCD                      4
+========================= ========== ========================= ==========
+
 Validation of the staged copy, lowest failing code reported; a rejected COMMIT keeps the
 old active set:
 

@@ -91,7 +91,7 @@ The top bench prints these as `[make test] top bench, <case>: ...` lines and fai
 
 | target | required | measured | by |
 |---|---|---|---|
-| rules | every injected violation of every rule caught at limit - 1 nCK in every slot pair, none at the limit; no fault on long legal traffic | 196 cases pass: 49 of the model, 114 in the rules bench at (PHASES, RANKS, ROW_W) = (1, 1, 16), (2, 2, 14), (4, 1, 16), 33 in the top bench at PHASES 2, 1 and 4; every timing rule at limit - 1 nCK (one fault, its record and shortfall) and at the limit (none), within one DFI cycle and across cycles, in every slot pair; legal-controller traffic with every rule at its boundary raises no fault | `make test` (`ddr3/tests`) |
+| rules | every injected violation of every rule caught at limit - 1 nCK in every slot pair, none at the limit; no fault on long legal traffic | 196 cases pass: 49 of the model, 114 in the rules bench at (PHASES, RANKS, ROW_W) = (1, 1, 16), (2, 2, 14), (4, 1, 16), 33 in the top bench at PHASES 2, 1 and 4; every timing rule at limit - 1 nCK (one fault, its record and shortfall) and at the limit (none), in every slot pair, within one DFI cycle where the limit is short enough and across cycles; legal-controller traffic with every rule at its boundary raises no fault | `make test` (`ddr3/tests`) |
 | `trig_o` | within 3 DFI cycles of the violating command's cycle | 3 cycles on every violation | `make test` (top bench) |
 | clock | 500 MHz on ASAP7 | before placement (ideal clock, no wires): 33,402 standard cells and one `fakeram7_64x256`, worst setup slack +654 ps, the time base's incrementer the worst register path | `make synth-ddr3` |
 
@@ -105,9 +105,9 @@ The top bench prints these as `[make test] top bench, <case>: ...` lines and fai
 
 ## What was run and what was not
 
-- survey_probe: lint, test, elab, coverage, formal and mutants run in `.ci/run`. `make pnr`
-  ran on the release RTL outside CI: the layout flow and the report reader in one run, the
-  two netlist runs afterwards on that run's netlist (`make netlist-survey_probe`). Both
+- survey_probe: lint, test, elab, coverage, formal and mutants run in `.ci/run`. The layout
+  flow of `make pnr` ran once on the release RTL, outside CI; the report reader and the two
+  netlist runs (`make netlist-survey_probe`) ran on that run's work folder. Both
   netlist runs are zero-delay functional simulations; timing is the report reader's. The
   flow's metrics give each slack as the worst over WC and BC, not per corner.
 - The DDR3 and AXI4 checkers: lint, test and elab run in `.ci/run`; `make synth` ran once

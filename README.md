@@ -120,7 +120,7 @@ The top bench prints these as `[make test] top bench, <case>: ...` lines and fai
 |---|---|
 | survey_probe: the fault, trigger and landed-commit counters' saturation at 0xFFFF is tested in the unit benches, not at the top (the slave error count's is) | each needs about 65,000 events on the watched port or in the sequencer, beyond the top bench's time budget |
 | survey_probe: the trace buffer's rule that a read arriving in PRE or POST is dropped is not tested | the slave never sends one (`make formal` proves it); at the unit, the buffer's own assertion stops any bench that drives one |
-| survey_probe: some faults are caught by one directed case only (DISARM in DONE signalling done; the reset value of the tap's `trig_i` flop; the first-fault record and the counter restart in a CLEAR-with-fault cycle; the once-per-wait guard of the grant-latency checker; counter saturation, default build only; the time-load register's write strobe) | found by planting one-line faults with the RTL's assertions compiled out; no second case covers them |
+| survey_probe: some faults are caught by one directed case only (DISARM in DONE signalling done; the reset value of the tap's `trig_i` flop; the first-fault record and the counter restart in a CLEAR-with-fault cycle; the once-per-wait guard of the grant-latency checker; counter saturation, default build only) | found by planting one-line faults with the RTL's assertions compiled out; no second case covers them |
 | survey_probe: the proofs do not cover the comparator match logic, the tap, the request-stable checker, the status counters or the register contents; the RAM macro is a stand-in with zero read data in the proofs | those are checked by the benches against the model; the ring contents by the trace-buffer and top benches |
 | survey_probe: a time-base load during a capture breaks the rule that rebuilds record times across the load; records do not show where a load happened | specified (the rule holds on each side of the load); software aligns instruments before arming |
 | survey_probe: `sp_slave`, `sp_cfg_shadow` and `sp_trace_ram` repeat parts of the common register front end, configuration shadow and RAM wrapper, which came later | the released block keeps its verified units; moving it onto the common pieces is a change for a later release |

@@ -73,18 +73,20 @@ module axi4_rd_track
   logic [MAX_RD-1:0]                 free_oh;
   logic                              all_valid;
 
-  // The prefix OR of the free entries is formed in log2 steps, as for the hang select.
+  // The lowest free entry comes from the common log-depth select, as the hang select does.
   logic [MAX_RD-1:0]                 free;
-  logic [MAX_RD-1:0]                 free_lower;
+
+  assign free = ~valid_q;
+
+  cmn_lowest_onehot #(
+      .WIDTH(MAX_RD)
+  ) u_free_sel (
+      .req_i   (free),
+      .onehot_o(free_oh),
+      .any_o   (free_any)
+  );
 
   always_comb begin
-    free       = ~valid_q;
-    free_any   = |free;
-    free_lower = free;
-    for (int shift = 1; shift < MAX_RD; shift = shift * 2) begin
-      free_lower = free_lower | (free_lower << shift);
-    end
-    free_oh  = free & ~(free_lower << 1);
     free_idx = '0;
     for (int entry = 0; entry < MAX_RD; entry++) begin
       free_idx = free_idx | (free_oh[entry] ? IdxW'(entry) : '0);
@@ -152,7 +154,6 @@ module axi4_rd_track
   // Liveness
   logic [MAX_RD-1:0] hang;
   logic [MAX_RD-1:0] hang_oh;  // lowest flagged entry, for the record
-  logic [MAX_RD-1:0] hang_lower;  // an entry at or below is flagged
   logic              hang_any;
   logic [  ID_W-1:0] hang_id;
   logic [ADDR_W-1:0] hang_addr;
@@ -161,13 +162,18 @@ module axi4_rd_track
     for (int entry = 0; entry < MAX_RD; entry++) begin
       hang[entry] = valid_q[entry] && !hflag_q[entry] && (wait_q[entry] > rd_limit_i);
     end
-    hang_any   = |hang;
-    // Prefix OR in log2 steps keeps the lowest-entry select shallow at 32 entries.
-    hang_lower = hang;
-    for (int shift = 1; shift < MAX_RD; shift = shift * 2) begin
-      hang_lower = hang_lower | (hang_lower << shift);
-    end
-    hang_oh   = hang & ~(hang_lower << 1);
+  end
+
+  // The log-depth select keeps the lowest-entry choice shallow at 32 entries.
+  cmn_lowest_onehot #(
+      .WIDTH(MAX_RD)
+  ) u_hang_sel (
+      .req_i   (hang),
+      .onehot_o(hang_oh),
+      .any_o   (hang_any)
+  );
+
+  always_comb begin
     hang_id   = '0;
     hang_addr = '0;
     for (int entry = 0; entry < MAX_RD; entry++) begin

@@ -1,5 +1,6 @@
 # Pieces shared by the instruments of the project. Paths relative to this folder.
 cmn_timebase.sv
+cmn_lowest_onehot.sv
 cmn_pkg.sv
 cmn_reg_pkg.sv
 cmn_reg_front.sv

@@ -299,35 +299,35 @@ module ddr3_rules
   logic [Groups-1:0]                    group_first;
   logic [Groups-1:0][DT_NUM_FAULTS-1:0] code_first;
 
-  // Lowest set bit as a one-hot: each bit is masked by the OR of every bit below it, built as
-  // a prefix of log depth.
-  function automatic logic [DT_NUM_FAULTS-1:0] first_code(logic [DT_NUM_FAULTS-1:0] bits);
-    logic [DT_NUM_FAULTS-1:0] below;
-    below = bits << 1;
-    for (int shift = 1; shift < DT_NUM_FAULTS; shift = shift * 2) begin
-      below = below | (below << shift);
-    end
-    return bits & ~below;
-  endfunction
-
-  function automatic logic [Groups-1:0] first_group(logic [Groups-1:0] bits);
-    logic [Groups-1:0] below;
-    below = bits << 1;
-    for (int shift = 1; shift < Groups; shift = shift * 2) begin
-      below = below | (below << shift);
-    end
-    return bits & ~below;
-  endfunction
-
+  // The lowest set bit as a one-hot, by the common log-depth select: the lowest code inside
+  // each group, then the lowest group.
   always_comb begin
     fault_o = '0;
     for (int group = 0; group < Groups; group++) begin
-      fault_o           = fault_o | group_fault[group];
-      group_any[group]  = (group_fault[group] != '0);
-      code_first[group] = first_code(group_fault[group]);
+      fault_o = fault_o | group_fault[group];
     end
-    group_first = first_group(group_any);
   end
+
+  for (genvar group = 0; group < Groups; group++) begin : gen_code_first
+    cmn_lowest_onehot #(
+        .WIDTH(DT_NUM_FAULTS)
+    ) u_code_sel (
+        .req_i   (group_fault[group]),
+        .onehot_o(code_first[group]),
+        .any_o   (group_any[group])
+    );
+  end
+
+  // verilator lint_off PINCONNECTEMPTY
+  // Whether any group faults is fault_o already.
+  cmn_lowest_onehot #(
+      .WIDTH(Groups)
+  ) u_group_sel (
+      .req_i   (group_any),
+      .onehot_o(group_first),
+      .any_o   ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
   always_comb begin
     logic [$bits(dcmd_e)-1:0] cmd_bits;

@@ -3,6 +3,7 @@
 ../../common/rtl/cmn_pkg.sv
 ../../common/rtl/cmn_reg_pkg.sv
 ../../common/rtl/cmn_timebase.sv
+../../common/rtl/cmn_lowest_onehot.sv
 ../../common/rtl/cmn_reg_front.sv
 ../../common/rtl/cmn_reg_decode.sv
 ../../common/rtl/cmn_time_regs.sv

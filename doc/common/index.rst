@@ -15,6 +15,9 @@ file                   module                  does
 ``cmn_pkg.sv``         package ``cmn_pkg``     register port structs, slave error causes,
                                                commit and history states
 ``cmn_timebase.sv``    ``cmn_timebase``        64-bit time base (:doc:`../timebase`)
+``cmn_lowest_onehot``  ``cmn_lowest_onehot``   the lowest set bit as a one-hot, a log-depth
+``.sv``                                        prefix (free and hung entries of the AXI4
+                                               trackers, first violation of the DDR3 rules)
 ``cmn_reg_front.sv``   ``cmn_reg_front``       register port front end: grant, request
                                                flops, S1 hand-off, read pipeline, error log,
                                                interrupts

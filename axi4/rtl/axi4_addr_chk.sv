@@ -78,10 +78,17 @@ module axi4_addr_chk
       !rule[AX_AD_WRAP_ALIGN] && !rule[AX_AD_SIZE_WIDE];
 
 `ifndef SYNTHESIS
+  // Assertions hold off until the first reset: the state before it is arbitrary.
+  // verilator lint_off PROCASSINIT
+  bit rst_seen = 1'b0;  // simulation-only gate; the design relies on no initial value
+  // verilator lint_on PROCASSINIT
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rst_seen <= 1'b1;
+  end
   // verilator lint_off SYNCASYNCNET
   default clocking @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni);
+  default disable iff (!rst_ni || !rst_seen);
 
   // Rules are reported only at a handshake; a WRAP burst never crosses its page.
   a_fault_needs_hs :

@@ -802,10 +802,17 @@ module axi4_checker
   assign unused_ar_lanes = ar_lanes_ok;
 
 `ifndef SYNTHESIS
+  // Assertions hold off until the first reset: the state before it is arbitrary.
+  // verilator lint_off PROCASSINIT
+  bit rst_seen = 1'b0;  // simulation-only gate; the design relies on no initial value
+  // verilator lint_on PROCASSINIT
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rst_seen <= 1'b1;
+  end
   // verilator lint_off SYNCASYNCNET
   default clocking @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni);
+  default disable iff (!rst_ni || !rst_seen);
 
   // trig_o rises in W, the cycle after an E cycle with an enabled fault: within 2 cycles of
   // the violating handshake's cycle.

@@ -309,10 +309,17 @@ module axi4_rd_track
   end
 
 `ifndef SYNTHESIS
+  // Assertions hold off until the first reset: the state before it is arbitrary.
+  // verilator lint_off PROCASSINIT
+  bit rst_seen = 1'b0;  // simulation-only gate; the design relies on no initial value
+  // verilator lint_on PROCASSINIT
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rst_seen <= 1'b1;
+  end
   // verilator lint_off SYNCASYNCNET
   default clocking @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni); a_alloc_free :
+  default disable iff (!rst_ni || !rst_seen); a_alloc_free :
   assert property (ar_take |-> free_any);
   a_sel_onehot :
   assert property ($onehot0(r_sel));

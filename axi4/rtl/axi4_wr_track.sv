@@ -637,10 +637,17 @@ module axi4_wr_track
   end
 
 `ifndef SYNTHESIS
+  // Assertions hold off until the first reset: the state before it is arbitrary.
+  // verilator lint_off PROCASSINIT
+  bit rst_seen = 1'b0;  // simulation-only gate; the design relies on no initial value
+  // verilator lint_on PROCASSINIT
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rst_seen <= 1'b1;
+  end
   // verilator lint_off SYNCASYNCNET
   default clocking @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni);
+  default disable iff (!rst_ni || !rst_seen);
 
   // Early beats exist only while no tracked write waits for data; the queue never holds more
   // writes than the table; the head is a valid entry that has not finished its data.

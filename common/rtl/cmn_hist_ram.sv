@@ -52,6 +52,16 @@ module cmn_hist_ram #(
     end
   end
 
+`ifndef SYNTHESIS
+  // Assertions hold off until the first reset: the state before it is arbitrary.
+  // verilator lint_off PROCASSINIT
+  bit rst_seen = 1'b0;  // simulation-only gate; the design relies on no initial value
+  // verilator lint_on PROCASSINIT
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rst_seen <= 1'b1;
+  end
+`endif
+
   if (UseFlops) begin : gen_flops
     logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rdata_q;
@@ -148,9 +158,9 @@ module cmn_hist_ram #(
 `ifndef SYNTHESIS
     // verilator lint_off SYNCASYNCNET
     a_one_bank_enabled :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(bank_ce));
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen) $onehot0(bank_ce));
     a_bank_needs_access :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) (bank_ce != '0) == en_i);
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen) (bank_ce != '0) == en_i);
     // verilator lint_on SYNCASYNCNET
 `endif
   end
@@ -158,12 +168,16 @@ module cmn_hist_ram #(
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
   a_controls_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({en_i, we_i}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen) !$isunknown({en_i, we_i}));
   a_addr_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) en_i |-> !$isunknown(addr_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen) en_i |-> !$isunknown(
+      addr_i
+  ));
   // The output changes only in the cycle after a read, and holds until the next one.
   a_rdata_holds :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !rd_valid_q |-> $stable(rdata_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !rst_seen) !rd_valid_q |-> $stable(
+      rdata_o
+  ));
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -162,9 +162,16 @@ module cmn_hist_ring
   assign trig_index_o = (trig_none_q || !trig_placed_q) ? valid_q : {1'b0, trig_offset};
 
 `ifndef SYNTHESIS
+  // Assertions hold off until the first reset: the state before it is arbitrary.
+  // verilator lint_off PROCASSINIT
+  bit rst_seen = 1'b0;  // simulation-only gate; the design relies on no initial value
+  // verilator lint_on PROCASSINIT
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rst_seen <= 1'b1;
+  end
   default clocking @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni);
+  default disable iff (!rst_ni || !rst_seen);
 
   // verilator lint_off SYNCASYNCNET
   // Capture and readout never meet on the RAM port; reads only of held entries, when frozen.

@@ -103,10 +103,17 @@ module cmn_status_bank
   assign first_time_o  = first_time_q;
 
 `ifndef SYNTHESIS
+  // Assertions hold off until the first reset: the state before it is arbitrary.
+  // verilator lint_off PROCASSINIT
+  bit rst_seen = 1'b0;  // simulation-only gate; the design relies on no initial value
+  // verilator lint_on PROCASSINIT
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rst_seen <= 1'b1;
+  end
   // verilator lint_off SYNCASYNCNET
   default clocking @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni);
+  default disable iff (!rst_ni || !rst_seen);
 
   // Sticky bits: a fault sets its bit; a bit rises only by a fault; it falls only by a clear.
   a_sticky_set :

@@ -76,11 +76,18 @@ module cmn_time_regs
   assign time_load_value_o = {s1_wdata_i, load_lo_q};
 
 `ifndef SYNTHESIS
+  // Assertions hold off until the first reset: the state before it is arbitrary.
+  // verilator lint_off PROCASSINIT
+  bit rst_seen = 1'b0;  // simulation-only gate; the design relies on no initial value
+  // verilator lint_on PROCASSINIT
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rst_seen <= 1'b1;
+  end
   // verilator lint_off SYNCASYNCNET
   // Assertions sample rst_ni at the clock for disable iff; that is no synchronous reset logic.
   default clocking @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni);
+  default disable iff (!rst_ni || !rst_seen);
 
   // Five distinct registers: one request is at most one of them.
   a_offsets_distinct :

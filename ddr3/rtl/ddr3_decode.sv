@@ -216,11 +216,18 @@ module ddr3_decode
   assign cmd_d_o = cmd_d;
 
 `ifndef SYNTHESIS
+  // Assertions hold off until the first reset: the state before it is arbitrary.
+  // verilator lint_off PROCASSINIT
+  bit rst_seen = 1'b0;  // simulation-only gate; the design relies on no initial value
+  // verilator lint_on PROCASSINIT
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rst_seen <= 1'b1;
+  end
   // verilator lint_off SYNCASYNCNET
   // Assertions sample rst_ni at the clock for disable iff; that is no synchronous reset logic.
   default clocking @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni);
+  default disable iff (!rst_ni || !rst_seen);
 
   for (genvar slot = 0; slot < PHASES; slot++) begin : gen_slot_asserts
     // A decoded command names a rank it applies to; auto-precharge and burst chop only on a

@@ -101,10 +101,17 @@ module ddr3_hist
   assign rd_data_o = (EntryWords * 32)'(rd_entry);
 
 `ifndef SYNTHESIS
+  // Assertions hold off until the first reset: the state before it is arbitrary.
+  // verilator lint_off PROCASSINIT
+  bit rst_seen = 1'b0;  // simulation-only gate; the design relies on no initial value
+  // verilator lint_on PROCASSINIT
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rst_seen <= 1'b1;
+  end
   // verilator lint_off SYNCASYNCNET
   default clocking @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni);
+  default disable iff (!rst_ni || !rst_seen);
 
   // A cycle with a command in any slot is an entry; the decode marks a slot with a command.
   for (genvar slot = 0; slot < PHASES; slot++) begin : gen_slot_asserts

@@ -376,11 +376,18 @@ module ddr3_mode
   end
 
 `ifndef SYNTHESIS
+  // Assertions hold off until the first reset: the state before it is arbitrary.
+  // verilator lint_off PROCASSINIT
+  bit rst_seen = 1'b0;  // simulation-only gate; the design relies on no initial value
+  // verilator lint_on PROCASSINIT
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rst_seen <= 1'b1;
+  end
   // verilator lint_off SYNCASYNCNET
   // Assertions sample rst_ni at the clock for disable iff; that is no synchronous reset logic.
   default clocking @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni);
+  default disable iff (!rst_ni || !rst_seen);
 
   for (genvar rank = 0; rank < RANKS; rank++) begin : gen_rank_asserts
     // A register is tracked only after an MRS to the rank; a DRAM reset forgets every register.

@@ -24,6 +24,8 @@ include mk/pnr.mk
 include mk/synth.mk
 include mk/ddr3.mk
 include mk/axi4.mk
+include mk/xtrig.mk
+include mk/snap.mk
 
 .PHONY: all lint test elab coverage formal mutants pnr synth clean
 

@@ -10,3 +10,5 @@ cmn_status_bank.sv
 cmn_cfg_shadow.sv
 cmn_hist_ram.sv
 cmn_hist_ring.sv
+cmn_sync.sv
+cmn_hs_cross.sv

@@ -32,9 +32,14 @@ file                   module                  does
 ``cmn_cfg_shadow.sv``  ``cmn_cfg_shadow``      staged and active configuration, COMMIT
 ``cmn_hist_ring.sv``   ``cmn_hist_ring``       history ring: record, freeze, read out, re-arm
 ``cmn_hist_ram.sv``    ``cmn_hist_ram``        RAM wrapper of the ring: flops or ASAP7 macro
+``cmn_sync.sv``        ``cmn_sync``            two-flop synchronizer, the only place a
+                                               crossing flop is written
+``cmn_hs_cross.sv``    ``cmn_hs_cross``        four-phase handshake crossing with a bundled
+                                               payload
 ====================== ======================= ==============================================
 
-All pieces have one clock ``clk_i`` and the active-low asynchronous reset ``rst_ni``; every
+All pieces but the two crossing pieces have one clock ``clk_i`` and the active-low
+asynchronous reset ``rst_ni``; every
 control flop is reset, data flops are not. Each ends with its assertions (``ifndef
 SYNTHESIS``). "F" in a table marks an output driven straight by a flop.
 
@@ -350,3 +355,90 @@ The macros are one port (``clk``, ``ce_in``, ``we_in``, ``addr_in``, ``wd_in``,
 in the cycle after a read, so the wrapper holds the last read word. The macros' simulation
 models are the project's own (``common/tests/models/``), never in a synthesis file list.
 ``DEPTH`` is a power of two of at least 2.
+
+Synchronizer (``cmn_sync``)
+---------------------------
+
+Two flops in series on the destination clock, both reset to ``RESET_VALUE`` by
+``rst_ni``: ``q_o`` in cycle c is ``d_i`` just before the edge that began cycle c-1. It is
+the only module whose first flop samples a signal from another clock domain; every such
+signal in the project goes through it, one bit per instance (never a multi-bit value, whose
+bits could resolve in different cycles). With ``d_i`` tied to 1 and ``rst_ni`` driven by an
+asynchronous reset it is a reset synchronizer: ``q_o`` falls at once with the reset and rises
+at the second edge after its release.
+
+================= ==== ======= =================================================================
+port / parameter  dir  type    meaning
+================= ==== ======= =================================================================
+``RESET_VALUE``        bit     value of both flops in reset (0)
+``clk_i``         in   logic   destination clock
+``rst_ni``        in   logic   destination reset, active low, asynchronous
+``d_i``           in   logic   signal from another domain (or constant 1)
+``q_o``           out  logic   F synchronized signal
+================= ==== ======= =================================================================
+
+Handshake crossing (``cmn_hs_cross``)
+-------------------------------------
+
+A four-phase request/acknowledge crossing with a bundled payload of ``DATA_W`` bits (at least
+1), one transfer per handshake, for events that must cross without loss or duplication. The
+source holds the payload in flops from the launch edge until the destination has dropped its
+acknowledge; the destination reads it only in the cycle of the synchronized request, through
+an AND with that cycle's ``dst_valid_o``, so no destination flop ever samples a changing
+payload. ``req`` and ``ack`` each cross through a ``cmn_sync``.
+
+::
+
+   source (src_clk_i)                               destination (dst_clk_i)
+   src_valid_i ─► launch ─► req_q ──────────► cmn_sync (reset 1) ─► req_s ─┐
+                  │         data_q ═══════════════════════════════════════╪══► AND ─► dst_data_o
+   src_ready_o ◄─ req_q=0 & ack_s=0                                       ├─► dst_valid_o =
+                  ack_s ◄─ cmn_sync (reset 1) ◄──────── ack_q ◄── req_s ──┘   req_s & !ack_q & !dst_clr_i
+
+* Source: ``src_ready_o`` = request flop low and synchronized acknowledge low (both flops).
+  A cycle with ``src_valid_i`` and ``src_ready_o`` loads ``src_data_i`` into the payload flops
+  and raises the request at its ending edge. The request falls at the end of the first cycle
+  in which it is high and the synchronized acknowledge is high; the source is ready again when
+  the synchronized acknowledge is low.
+* Destination: ``dst_valid_o`` is high for one cycle per request, the cycle in which the
+  synchronized request is high and the acknowledge flop low; the acknowledge flop takes the
+  synchronized request at every edge. ``dst_data_o`` is the payload in that cycle and zero in
+  every other.
+* Reset: source request 0, its acknowledge synchronizer 1; destination request synchronizer
+  1, acknowledge 1. Either side may be reset alone: its first act is to wait for the other
+  side to finish (source: acknowledge seen low; destination: request seen low), so a request
+  raised before a reset is never taken after it and no handshake hangs.
+* ``src_clr_i`` (synchronous, source domain) drops the request and holds ``src_ready_o``
+  low, so nothing is launched in a clear cycle; ``dst_clr_i`` (synchronous,
+  destination domain) holds the acknowledge high and ``dst_valid_o`` low. They let a block
+  clear one side of the protocol from a synchronized reset of the other domain without an
+  asynchronous reset of its own domain's flops. A clear is safe only when the other side has
+  been reset at or before the clear's first cycle (its reset values then ignore the cut
+  request); a clear while the other side runs can cut a request it has half seen and is not
+  a supported use.
+* Latency: the destination's valid cycle begins at the second destination edge after the
+  launch edge; the source is ready again about two destination and two source edges after
+  the valid cycle.
+
+================= ==== ============== ==========================================================
+port              dir  type           meaning
+================= ==== ============== ==========================================================
+``src_clk_i``     in   logic          source clock
+``src_rst_ni``    in   logic          source reset, active low, asynchronous
+``src_clr_i``     in   logic          source synchronous clear
+``src_valid_i``   in   logic          a transfer is offered this cycle
+``src_ready_o``   out  logic          the crossing takes a transfer this cycle (from flops and
+                                      ``src_clr_i``)
+``src_data_i``    in   [DATA_W-1:0]   payload, taken at the launch
+``dst_clk_i``     in   logic          destination clock
+``dst_rst_ni``    in   logic          destination reset, active low, asynchronous
+``dst_clr_i``     in   logic          destination synchronous clear
+``dst_valid_o``   out  logic          one cycle per transfer (from flops and ``dst_clr_i``)
+``dst_data_o``    out  [DATA_W-1:0]   payload in the valid cycle, else zero
+================= ==== ============== ==========================================================
+
+Timing constraints: each crossing path (request and acknowledge into the synchronizers'
+first flops; payload flops through the AND into the destination logic) is bounded by
+``set_max_delay`` of one destination period in the block's constraints. Assertions, one
+clocking per side: the payload is stable while the request is up, no launch without ready,
+one valid per request, the request rises only at a launch.

@@ -1,0 +1,1 @@
+"""Reference model of the cross-trigger matrix, written from its specification."""

@@ -25,6 +25,7 @@ include mk/synth.mk
 include mk/ddr3.mk
 include mk/axi4.mk
 include mk/xtrig.mk
+include mk/xtrig_formal.mk
 include mk/snap.mk
 
 .PHONY: all lint test elab coverage formal mutants pnr synth clean

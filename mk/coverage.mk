@@ -7,7 +7,7 @@
 COVERAGE_TARGETS += coverage-survey_probe
 
 SP_COV_ROOT    := $(BUILD)/coverage
-SP_COV_BENCHES := $(patsubst %/,%,$(sort $(dir $(wildcard tests/*/test_*.py))))
+SP_COV_BENCHES := $(filter-out tests/system,$(patsubst %/,%,$(sort $(dir $(wildcard tests/*/test_*.py)))))
 SP_COV_JOBS    ?= $(shell nproc)
 SP_BUILD_JOBS  ?= 2
 

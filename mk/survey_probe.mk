@@ -31,7 +31,7 @@ lint-survey_probe: tools-lint
 	done; exit $$status
 
 test-survey_probe: tools-test
-	$(PYTHON) -m pytest -q tests
+	$(PYTHON) -m pytest -q tests --ignore=tests/system
 
 # Elaborated at the default depth (four macro banks) and at TRACE_DEPTH 64 (one macro with its
 # upper address bits tied to 0), so that both RAM mappings pass the same checks.

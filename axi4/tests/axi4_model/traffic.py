@@ -289,6 +289,9 @@ class LegalBus:
         self.perturb_kinds = tuple(range(9))
         self.wr_rate = 0.3
         self.rd_rate = 0.3
+        # Channels whose VALID is held low for now (a subordinate that holds back its B or R
+        # beats lets the writes or reads in flight pile up); the random draws stay the same.
+        self.hold = set()
 
     def feed(self):
         rng, man = self.rng, self.manager
@@ -306,8 +309,11 @@ class LegalBus:
         if self.rng.random() < 0.002:
             self.knobs.reshuffle()
         pins = idle_pins()
+        saved = {key: self.knobs.valid[key] for key in self.hold}
+        self.knobs.valid.update({key: 0.0 for key in self.hold})
         self.manager.drive(pins)
         self.sub.drive(pins, self.cycle)
+        self.knobs.valid.update(saved)
         if self.perturb and self.rng.random() < self.perturb:
             self._perturb(pins)
         self.manager.commit(pins)

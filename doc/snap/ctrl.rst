@@ -117,8 +117,11 @@ at every header after it.
 
 If the payload has not all come back by cycle ``t + B + 80`` (``t`` the first DUMP token),
 the dump is abandoned: CHAIN_BROKEN with the expected segment and the word count received,
-the header line is written with BAD, and payload words not received are undefined. (A
-chain of ``snap_seg`` always returns every token; this guards against broken token wires.)
+the header line is written with BAD, and payload words not received are undefined. A word
+that completes in the abandon cycle belongs to the abandoned dump and is not written, and the
+header line's write waits for the RAM port if a line write holds it, so the controller always
+returns to idle. (A chain of ``snap_seg`` always returns every token; this guards against
+broken token wires.)
 
 Snapshot memory
 ---------------

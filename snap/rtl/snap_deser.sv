@@ -145,8 +145,9 @@ module snap_deser
       word_v_q      <= 1'b0;
       word_last_q   <= 1'b0;
     end else begin
-      word_v_q    <= word_end;
-      word_last_q <= word_end && last_word;
+      // A word that ends in the abandon cycle belongs to the abandoned dump: not written.
+      word_v_q    <= word_end && !abandon_i;
+      word_last_q <= word_end && last_word && !abandon_i;
       if (dump_start_i) begin
         dump_active_q <= 1'b1;
         beat_idx_q    <= '0;

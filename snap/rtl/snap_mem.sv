@@ -120,7 +120,8 @@ module snap_mem
       ram_en_q   <= write_line || hdr_pend_q || rd_req_i;
       ram_we_q   <= write_line || hdr_pend_q;
       ram_hdr_q  <= !write_line && hdr_pend_q;
-      hdr_pend_q <= flush;
+      // A header write waits while a line write holds the port, so it is never lost.
+      hdr_pend_q <= flush || (hdr_pend_q && write_line);
     end
   end
 
@@ -248,6 +249,9 @@ module snap_mem
   // Capture and readout never meet on the RAM port; every write stays in its slot.
   a_no_read_and_write :
   assert property (!(rd_req_i && (write_line || hdr_pend_q)));
+  // No line write follows the flush that ends a dump: the header line has the port to itself.
+  a_header_alone :
+  assert property (hdr_pend_q |-> !write_line);
   a_write_in_slot :
   assert property (write_line |-> PosW'(line_addr) < slot_end && PosW'(line_addr) < LinesPos);
   a_slot_fits :

@@ -5,8 +5,9 @@ The block is verified against a Python reference model written from this specifi
 (:doc:`chain`, :doc:`ctrl`, :doc:`registers`), not from the RTL. Every expected value comes
 from the model or from a case worked out by hand, never from the design. ``make test-snap``
 runs ``python -m pytest -q snap/tests``: the model's unit tests, the segment bench, the
-controller bench, and the top-level benches on four builds, 80 cases (about three minutes
-on two cores from a clean build folder, under one minute with the builds in place).
+controller bench on two builds, and the top-level benches on four builds, 86 cases of which
+3 are known failures (about four minutes on two cores from a clean build folder on a loaded
+machine, about a minute with the builds in place).
 
 Method
 ------
@@ -47,12 +48,15 @@ file           content
                ``DUMP_CYCLES``, the done cycle), codes, register map, configuration words,
                COMMIT validation
 ``chain.py``   the chain as built, stream level (select pass and readback, the dump stream of
-               the selected records, head zeros after them); the token; a flop-level model of
+               the selected records, head zeros after them; flops added on its return
+               path); the token; a flop-level model of
                one ``snap_seg`` (tap, select bit, register ``R`` with its known bits, output
                stage, token stage, capture countdown) and a chain of them
 ``block.py``   the whole block per cycle: trigger sources and accept, missed and refused
                triggers, busy windows, capture cycle and time, header check positions and
-               cycles, slots, ring and stop, header line, periodic timer, REARM, chain test,
+               cycles, the abandon of a dump not all back by t + B + 80 (words received,
+               expected segment, BAD), slots, ring and stop, header line, periodic timer,
+               REARM, chain test,
                commit shadow, status bank, interrupts, slave error log, time base and
                latches, every register; the token and head schedule of every pass
 ============== ===============================================================================
@@ -105,8 +109,9 @@ reset_in_operation       ``rst_ni`` in the middle of passes, six times
 Controller bench (``snap/tests/ctrl/``)
 ---------------------------------------
 
-``snap_ctrl`` alone (4 expected segments of 12, 40, 3 and 64 bits, ``CHAIN_W`` 4, 64 words);
-the bench plays the chain with flop-level segment models on the chain ports. Besides the
+``snap_ctrl`` alone, two builds: ``s4w4`` (4 expected segments of 12, 40, 3 and 64 bits,
+``CHAIN_W`` 4, 64 words; every case below) and ``s2w8`` (2 segments of 64 bits, ``CHAIN_W``
+8, 128 words; the cases marked s2w8); the bench plays the chain with flop-level segment models on the chain ports. Besides the
 block model's outputs and responses, ``chain_ctl_o`` and ``chain_head_o`` are checked in
 every cycle against the token schedule of each pass: the capture token in A + 1 with
 ``cnt = SEGMENTS - 1``, B DUMP tokens from A + N + 1 with the active ``lanes_log2`` and head
@@ -146,7 +151,43 @@ random_traffic           20,000 cycles: random triggers, commits (some invalid, 
                          cancelled), reads, REARM, CLEAR, tests, W1C writes; every new
                          snapshot read back at once
 reset_in_operation       ``rst_ni`` during a dump, a select pass and a test
+abandon_slow_return      s2w8 too. The chain's return path made ``D`` flop stages long (the
+                         segments' stages included; the bench adds ``D - SEGMENTS`` flops on
+                         the returned token and the tail), ``D`` = 80 to 92, so that every
+                         dump is abandoned at a different point of its words; at s2w8 this
+                         takes in the abandon of a word that completes as the fourth of a
+                         line. Per ``D``: compared with the model in every cycle but the
+                         abandon's window (the abandon cycle - 2 to + 12, or to the last
+                         late beat); after it the controller is idle with the model (pins,
+                         ``REG_STATUS``, bookkeeping registers), CHAIN_BROKEN counted once
+                         with the expected segment, the words received and seen 0, the
+                         header line in memory with BAD and its other fields, the received
+                         words in memory; then the path is restored and a later trigger is
+                         accepted and its snapshot read back bit-exact; no assertion fires.
+                         The record and the received words may also be those of an abandon
+                         one cycle early (the open question of the abandon cycle, case
+                         abandon_cycle); return paths whose outcome also depends on the
+                         header walk (abandon_record_end) are left to that case
+abandon_record_end       s2w8 only; known failure. As abandon_slow_return for the ``D`` of 80
+                         to 92 with which a record's last word completes in t + B + 78 or
+                         t + B + 79 (s2w8: 89, 90): the record names the next selected
+                         segment, every word of the previous record having come
+abandon_cycle            s2w8 too; known failure. The abandon at the text's t + B + 80,
+                         every value compared: ``D`` = 77, 78, 79 (last beat in t + B + 78,
+                         79, 80: each completes) and the ``D`` of 80 to 92 whose received
+                         words change when the abandon is one cycle earlier
 ======================== =====================================================================
+
+Where this specification leaves the abandon open, the benches do not compare: the cycle of
+the abandoned dump's header write and done cycle (the model puts it two cycles after the
+abandon), the first-violation time of the abandon record, ``REG_DUMP_CYCLES`` after an
+abandoned dump (no measurement is specified; the model keeps no value), the payload words not
+received, and the words past ``P`` of a line the abandon did not reach. The model reads
+"the words received" as the words whose last beat was in the tail flop before the abandon
+cycle (a word that completes in the abandon cycle is not written, so not received), and "the
+expected segment" as the one whose record holds the first word not received. A trigger
+accepted while late beats of an abandoned dump still come back is not run: the benches wait
+for the last late beat first.
 
 Top-level benches (``snap/tests/top/``)
 ---------------------------------------

@@ -4,6 +4,8 @@ and chain_head_o are checked against the passes' token schedule (capture token i
 with cnt SEGMENTS - 1, DUMP, SELECT and TEST tokens, head beats); the bench also breaks the
 chain's token wire and corrupts beats, which a chain of snap_seg cannot do."""
 
+import json
+import os
 import random
 
 import cocotb
@@ -11,11 +13,15 @@ import cocotb
 from snap_env.env import Env
 from snap_model import defs as D
 from snap_model.bits import mask
+from snap_model.block import ABANDON_WINDOW, abandon_outcome
 from snap_model.chain import Chain, SegChain, Token
 
 WIDTHS = [12, 40, 3, 64]
-P = D.Params.make(segments=4, chain_w=4, widths=WIDTHS, ids=[0x71 + i for i in range(4)],
-                  snap_words=64)
+_SPEC = json.loads(os.environ.get("SNAP_PARAMS", "null")) or {
+    "SEGMENTS": 4, "CHAIN_W": 4, "SEG_W_TAB": WIDTHS, "SNAP_WORDS": 64}
+P = D.Params.make(segments=_SPEC["SEGMENTS"], chain_w=_SPEC["CHAIN_W"],
+                  widths=_SPEC["SEG_W_TAB"], ids=[0x71 + i for i in range(_SPEC["SEGMENTS"])],
+                  snap_words=_SPEC["SNAP_WORDS"])
 
 
 class CtrlEnv(Env):
@@ -33,6 +39,13 @@ class CtrlEnv(Env):
         self.token_errors = 0
         self.token_checks = 0
         self.cap_tokens = []
+        self.return_pipe = []  # flops after the last segment: (token, beat), chain side first
+
+    def set_return(self, stages: int):
+        """A return path of `stages` flops after the last segment (on the token and the
+        tail); set only while nothing is in flight on it."""
+        self.return_pipe = [(Token(), 0)] * stages
+        self.model.chain.return_stages = stages
 
     def drive_data(self, values):
         self.cur_data = list(values)
@@ -46,6 +59,7 @@ class CtrlEnv(Env):
     def on_reset(self):
         super().on_reset()
         self.flops.reset()
+        self.return_pipe = [(Token(), 0)] * len(self.return_pipe)
 
     def sample_outputs(self):
         super().sample_outputs()
@@ -70,6 +84,9 @@ class CtrlEnv(Env):
     def drive_inputs(self, reset: bool):
         super().drive_inputs(reset)
         ctl_back, beat, _ = self.flops.outputs()
+        chain_out = (ctl_back, beat)
+        if self.return_pipe:
+            ctl_back, beat = self.return_pipe[-1]
         if self.break_tokens:
             ctl_back = Token()
         tail = beat
@@ -90,6 +107,8 @@ class CtrlEnv(Env):
         ctl_out = Token.unpack(int(self.dut.chain_ctl_o.value))
         head = int(self.dut.chain_head_o.value)
         self.flops.step(list(reversed(self.cur_data)), ctl_out, head)
+        if self.return_pipe:
+            self.return_pipe = [chain_out] + self.return_pipe[:-1]
 
     _test_beat_next = False
 
@@ -437,3 +456,179 @@ async def reset_in_operation(dut):
     await env.cycles(3)
     await snapshot(env, "pin")
     env.finish("reset_in_operation")
+
+
+# -- dumps abandoned by the watchdog: a slow return path ---------------------------------------
+# D counts the flop stages from chain_ctl_o back to the controller's inputs, the segments'
+# own output stages included (D = SEGMENTS is a chain with no extra flops). With D stages the
+# last beat is in the tail flop in t + B + D + 1, so every D from 80 up is abandoned.
+SWEEP = list(range(80, 93))
+BOUNDARY = [77, 78, 79]
+
+
+def cycle_question(env: CtrlEnv, stages: int) -> bool:
+    """Whether the outcome of a dump with this return path changes when the abandon comes
+    one cycle before the text's t + B + 80 (the cycle the design review measured)."""
+    p = env.p
+    cfg = env.model.active
+    beats = p.beats(cfg.select, cfg.chain_w)
+    if stages + 1 in (D.DUMP_TIMEOUT - 1, D.DUMP_TIMEOUT):
+        return True  # last beat in t + B + 79 or t + B + 80: complete by the text
+    if stages + 1 < D.DUMP_TIMEOUT - 1:
+        return False
+    snap = _probe_snapshot(env, stages)
+    limit = snap.first_token + beats + D.DUMP_TIMEOUT
+    return (abandon_outcome(p, snap, stages, limit)
+            != abandon_outcome(p, snap, stages, limit - 1))
+
+
+def record_end_question(env: CtrlEnv, stages: int) -> bool:
+    """Whether a record's last word completes in t + B + 78 or t + B + 79, one or two cycles
+    before the text's abandon cycle, with this return path: the expected segment of the
+    abandon record is then the next selected one, since every word of that record came."""
+    p = env.p
+    cfg = env.model.active
+    beats = p.beats(cfg.select, cfg.chain_w)
+    per_word = 32 // cfg.chain_w
+    end = 0
+    for seg in p.selected(cfg.select):
+        end += p.rw(seg)
+        last_beat = stages + 2 + end * per_word - 1  # cycles after t
+        if last_beat - beats in (D.DUMP_TIMEOUT - 2, D.DUMP_TIMEOUT - 1) and end < p.payload_words(
+                cfg.select):
+            return True
+    return False
+
+
+def _probe_snapshot(env: CtrlEnv, stages: int):
+    from snap_model.block import Snapshot
+    p = env.p
+    cfg = env.model.active
+    snap = Snapshot(0, 1, cfg.select, cfg.chain_w, 0, False, p.payload_words(cfg.select),
+                    p.slot_lines(cfg.select), p.beats(cfg.select, cfg.chain_w))
+    snap.first_token = p.SEGMENTS + 1
+    return snap
+
+
+async def slow_dump(env: CtrlEnv, stages: int, tolerant: bool):
+    """One SW_TRIGGER dump over a return path of `stages` flops, then the path restored and
+    a good snapshot. Compared with the model in every cycle but the window around the abandon
+    (the text fixes no cycle for its header write); after it the controller must be idle with
+    the model. tolerant: the CHAIN_BROKEN position and segment, and the payload words, may
+    also be those of an abandon one cycle early (the open question of the abandon cycle);
+    otherwise they must be the text's."""
+    p = env.p
+    model = env.model
+    env.set_return(stages - p.SEGMENTS)
+    await env.command(D.CMD_CLEAR)
+    env.post(True, D.REG_COMMAND, D.CMD_SW_TRIGGER)
+    while model.snap is None:
+        await env.cycle()
+    snap = model.snap
+    result = {"D": stages, "abandon": None, "first_fault_pin": None}
+    if snap.abandon is None:
+        await env.wait_idle()
+        words, _ = await env.read_slot(snap.slot, snap.lines)
+        result["bad"] = words[3] >> 14 & 1
+        result["outcome"] = "complete" if not result["bad"] else "complete by the text, BAD read"
+    else:
+        limit = snap.abandon
+        while env.cycle_no < limit - 2:
+            await env.cycle()
+        env.lockstep = False
+        while env.cycle_no < max(limit + ABANDON_WINDOW, snap.last_beat + 3):
+            if result["first_fault_pin"] is None and int(env.dut.trig_o.value):
+                # trig_o pulses two cycles after the cycle a fault is detected in
+                result["first_fault_pin"] = env.cycle_no - 2 - snap.first_token - snap.beats
+            await env.cycle()
+        env.lockstep = True
+        env.set_return(0)
+        spec = abandon_outcome(p, snap, stages, limit)
+        early = abandon_outcome(p, snap, stages, limit - 1)
+        if tolerant:
+            # the word in question is not compared
+            for word in range(min(spec[0], early[0]), max(spec[0], early[0])):
+                model.mem[snap.slot + 1 + word // 4][word % 4] = None
+        env.lockstep = False
+        values = await env.read_many([D.REG_FV_INFO, D.REG_FV_POS, D.REG_FV_SEEN,
+                                      D.REG_FAULT_COUNT0 + D.CHAIN_BROKEN])
+        env.lockstep = True
+        fv_info, fv_pos, fv_seen, count = [v for v, _ in values]
+        got = (fv_info & 0xFF, fv_info >> 8 & 0x1F, fv_pos, fv_seen, count)
+        want = (D.CHAIN_BROKEN, spec[1], spec[0], 0, 1)
+        want_early = (D.CHAIN_BROKEN, early[1], early[0], 0, 1)
+        if got == want:
+            result["outcome"] = "as text"
+        elif tolerant and got == want_early:
+            result["outcome"] = "as t+B+79"
+        else:
+            result["outcome"] = f"record {got}"
+            env.error(f"D = {stages}: CHAIN_BROKEN (code, segment, pos, seen, count) {got}, "
+                      f"specified {want}" + (f" (or {want_early} one cycle early)"
+                                             if tolerant else ""))
+        # in lockstep again: the controller idle, status, bookkeeping and the slot (header
+        # line with BAD, the received words; the others undefined)
+        await env.read_many([D.REG_STATUS, D.REG_HIST_TRIG, D.REG_HIST_VALID, D.REG_HIST_WPTR,
+                             D.REG_SNAP_HELD, D.REG_FAULT_STICKY, D.REG_IRQ_PENDING,
+                             D.REG_DUMP_CYCLES])
+        words, _ = await env.read_slot(snap.slot, snap.lines)
+        result["bad"] = words[3] >> 14 & 1
+        if result["bad"] != 1:
+            env.error(f"D = {stages}: header line without BAD: {words[:4]}")
+    env.set_return(0)
+    # a later trigger is accepted and completes, bit-exact
+    await snapshot(env)
+    return result
+
+
+async def abandon_sweep(dut, case: str, stage_list, tolerant: bool):
+    env = await setup(dut, case)
+    results = []
+    for stages in stage_list:
+        results.append(await slow_dump(env, stages, tolerant))
+    outcomes = {}
+    for r in results:
+        outcomes.setdefault(r["outcome"], []).append(r["D"])
+    pins = sorted({r["first_fault_pin"] for r in results if r["first_fault_pin"] is not None})
+    env.figure(f"return path D = {stage_list[0]}..{stage_list[-1]} stages "
+               f"(B = {env.p.beats(env.model.active.select, env.p.CHAIN_W)}): outcomes "
+               f"{outcomes}; CHAIN_BROKEN detected in t + B + {pins} (from trig_o); "
+               f"{len(env.model.snapshots)} snapshots done, the later one of each D "
+               f"read back whole", bench="[make test] snap_chain ctrl bench")
+    env.finish(case)
+
+
+@cocotb.test()
+async def abandon_slow_return(dut):
+    """A return path of D flops, D = 80 to 92 (the design review's collision of the abandon
+    with a word completing as the fourth of a line lies in it): every dump abandoned, the
+    controller idle again with the model, BAD in the header line, CHAIN_BROKEN once with the
+    expected segment and the words received (or those of an abandon one cycle early: the
+    abandon-cycle question is the case abandon_cycle), the received words in memory, and a
+    later trigger accepted and its snapshot bit-exact; no assertion fires."""
+    probe = CtrlEnv(dut, 1)
+    await abandon_sweep(dut, "abandon_slow_return",
+                        [d for d in SWEEP if not record_end_question(probe, d)], tolerant=True)
+
+
+@cocotb.test()
+async def abandon_record_end(dut):
+    """As abandon_slow_return, for the return paths of 80 to 92 stages with which a record's
+    last word completes one or two cycles before the abandon (t + B + 78 or t + B + 79):
+    every word of that record came, so the CHAIN_BROKEN record names the next selected
+    segment, with the words received."""
+    probe = CtrlEnv(dut, 1)
+    stage_list = [d for d in SWEEP if record_end_question(probe, d)]
+    assert stage_list, "no return path of the sweep ends a record there in this build"
+    await abandon_sweep(dut, "abandon_record_end", stage_list, tolerant=True)
+
+
+@cocotb.test()
+async def abandon_cycle(dut):
+    """The abandon at the text's cycle t + B + 80: return paths whose outcome depends on that
+    cycle (the last beat in t + B + 79 or t + B + 80, complete by the text; or a word whose
+    last beat is in t + B + 79, received by the text), every value as the text gives it."""
+    env_probe = CtrlEnv(dut, 1)
+    stage_list = BOUNDARY + [d for d in SWEEP if cycle_question(env_probe, d)
+                             and not record_end_question(env_probe, d)]
+    await abandon_sweep(dut, "abandon_cycle", stage_list, tolerant=False)

@@ -1,8 +1,13 @@
-// snap_ctrl_tb: bench harness of snap_ctrl alone: four expected segments of 12, 40, 3 and 64
-// bits at CHAIN_W 4 on a 64-word memory; the bench plays the chain on the chain ports.
+// snap_ctrl_tb: bench harness of snap_ctrl alone: by default four expected segments of 12, 40,
+// 3 and 64 bits at CHAIN_W 4 on a 64-word memory (SEG_W > 0: SEGMENTS segments of SEG_W bits);
+// the bench plays the chain on the chain ports.
 
 module snap_ctrl_tb #(
-    localparam int unsigned ChainW = 4
+    parameter  int unsigned SEGMENTS   = 4,
+    parameter  int unsigned CHAIN_W    = 4,
+    parameter  int unsigned SNAP_WORDS = 64,
+    parameter  int unsigned SEG_W      = 0,
+    localparam int unsigned ChainW     = CHAIN_W
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
@@ -23,13 +28,15 @@ module snap_ctrl_tb #(
 
   function automatic snap_pkg::snap_w_tab_t tb_w_tab();
     snap_pkg::snap_w_tab_t table_w = '0;
-    for (int unsigned seg = 0; seg < 4; seg++) table_w[seg] = 10'(Widths[seg]);
+    for (int unsigned seg = 0; seg < SEGMENTS; seg++) begin
+      table_w[seg] = 10'((SEG_W > 0) ? SEG_W : Widths[seg%4]);
+    end
     return table_w;
   endfunction
 
   function automatic snap_pkg::snap_id_tab_t tb_id_tab();
     snap_pkg::snap_id_tab_t table_id = '0;
-    for (int unsigned seg = 0; seg < 4; seg++) table_id[seg] = 8'('h71 + seg);
+    for (int unsigned seg = 0; seg < SEGMENTS; seg++) table_id[seg] = 8'('h71 + seg);
     return table_id;
   endfunction
 
@@ -37,11 +44,11 @@ module snap_ctrl_tb #(
   snap_pkg::snap_ctl_t   ctl_out;
 
   snap_ctrl #(
-      .SEGMENTS  (4),
+      .SEGMENTS  (SEGMENTS),
       .CHAIN_W   (ChainW),
       .SEG_W_TAB (tb_w_tab()),
       .SEG_ID_TAB(tb_id_tab()),
-      .SNAP_WORDS(64)
+      .SNAP_WORDS(SNAP_WORDS)
   ) u_dut (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

@@ -11,6 +11,11 @@ from . import defs as D
 from .chain import Chain
 
 MASK64 = (1 << 64) - 1
+# The done cycle of an abandoned dump is not fixed by the specification (the header line
+# waits for the RAM port); the model puts it this many cycles after the abandon cycle and
+# the benches compare nothing cycle by cycle in between.
+ABANDON_DONE = 2
+ABANDON_WINDOW = 12
 
 
 @dataclass
@@ -49,6 +54,8 @@ class Snapshot:
     time: int = 0
     words: list = None
     bad: bool = False
+    abandon: int = None  # abandon cycle, None for a dump whose payload all came back
+    received: int = 0  # payload words received before the abandon cycle
 
 
 class Block:
@@ -100,6 +107,7 @@ class Block:
         self.test_queued = False
         self.timer = None  # unknown until its first load
         self.dump_cycles = 0
+        self.dump_cycles_known = True  # False after an abandoned dump (no measurement)
         self.chain_len = 0
         self.sel_readback = 0
         self.seq_no = 0
@@ -360,6 +368,13 @@ class Block:
         snap.first_token = accept + p.SEGMENTS + 1
         snap.last_beat = snap.first_token + beats + m + 1
         snap.done = snap.last_beat + 3
+        # A payload not all back by t + B + 80 is abandoned in that cycle.
+        limit = snap.first_token + beats + D.DUMP_TIMEOUT
+        if snap.last_beat > limit:
+            snap.abandon = limit
+            snap.received, segment = abandon_outcome(p, snap, m, limit)
+            snap.done = limit + ABANDON_DONE
+            self.add_fault(limit + 1, D.CHAIN_BROKEN, segment, snap.received, 0)
         self.chain_plan[accept + 1] = {"cap": 1, "cnt": p.SEGMENTS - 1, "shift": 0}
         for beat in range(beats):
             self.chain_plan[snap.first_token + beat] = {
@@ -416,11 +431,14 @@ class Block:
                 if self.data_at:
                     data = [self.data_at(base + off)[j] for j, off in enumerate(offsets)]
                 else:
-                    data = [0] * self.chain.stages
+                    data = [0] * len(self.chain.segments)
                 snap.words = self.chain.dump_words(data, snap.payload)
                 for word, bits in self.dump_xor.items():
                     snap.words[word] ^= bits
                 self.check_headers(snap)
+                if snap.abandon is not None:
+                    # words not received (and the zeros past P) are undefined
+                    snap.words = snap.words[:snap.received]
             if c == snap.done:
                 irq |= self.finish_snapshot(snap)
                 self.snap = None
@@ -453,6 +471,8 @@ class Block:
         pos = 0
         m = self.chain.stages
         for seg in p.selected(snap.mask):
+            if snap.abandon is not None and pos >= snap.received:
+                break
             want = p.header(seg)
             seen = snap.words[pos]
             if seen != want:
@@ -467,11 +487,14 @@ class Block:
         irq = 1 << D.IRQ_SNAP_DONE
         was_full = self.full()
         s = snap.slot
+        if snap.abandon is not None:
+            snap.bad = True
         header = [snap.time & D.MASK32, snap.time >> 32 & D.MASK32, snap.mask,
                   (snap.payload & 0xFFF) | snap.source << 12 | int(snap.bad) << 14
                   | (self.seq_no & 0xFFFF) << 16]
         self.mem[s] = header
-        words = snap.words + [0] * (4 * (snap.lines - 1) - snap.payload)
+        fill = 0 if snap.abandon is None else None
+        words = snap.words + [fill] * (4 * (snap.lines - 1) - len(snap.words))
         for line in range(snap.lines - 1):
             self.mem[s + 1 + line] = words[4 * line:4 * line + 4]
         self.next = s + snap.lines
@@ -485,7 +508,11 @@ class Block:
         snap.seq = self.seq_no
         snap.epoch = self.empties
         self.seq_no = (self.seq_no + 1) & 0xFFFF
-        self.dump_cycles = min(snap.last_beat - snap.first_token + 1, D.COUNT_MAX)
+        if snap.abandon is None:
+            self.dump_cycles = min(snap.last_beat - snap.first_token + 1, D.COUNT_MAX)
+            self.dump_cycles_known = True
+        else:
+            self.dump_cycles_known = False  # the text gives no measurement of an abandon
         if self.full() and not was_full:
             irq |= 1 << D.IRQ_MEM_FULL
         self.snapshots.append(snap)
@@ -517,7 +544,8 @@ class Block:
                 return 0, D.SERR_RD_HIST_RUNNING, True
             if line >= self.valid:
                 return 0, D.SERR_RD_HIST_RANGE, True
-            return self.mem[line][word], 0, True
+            value = self.mem[line][word]
+            return (0, 0, False) if value is None else (value, 0, True)
         for base in (D.CFG_STAGED, D.CFG_ACTIVE):
             if base <= addr < base + D.CFG_WORDS:
                 cfg = self.staged if base == D.CFG_STAGED else self.active
@@ -576,7 +604,7 @@ class Block:
         if addr == D.REG_SEL_READBACK and (self.busy_kind == "select" and not self.idle
                                            or not self.readback_known):
             exact = False
-        if addr == D.REG_DUMP_CYCLES and self.dump_running():
+        if addr == D.REG_DUMP_CYCLES and (self.dump_running() or not self.dump_cycles_known):
             exact = False
         if addr == D.REG_TIMESTAMP:
             self.latch_ts = now >> 32 & D.MASK32
@@ -624,3 +652,22 @@ class Block:
         fixed |= {D.REG_FAULT_COUNT0 + k for k in range(D.NUM_FAULTS)}
         fixed |= {D.REG_SEG_TABLE + i for i in range(p.SEGMENTS)}
         return addr in fixed
+
+
+def abandon_outcome(p: D.Params, snap: Snapshot, stages: int, abandon: int) -> tuple:
+    """(payload words received before the abandon cycle, expected segment) of a dump
+    abandoned in cycle `abandon`: word w is complete in the cycle its last beat is in the
+    tail flop; a word that completes in the abandon cycle is not received. The expected
+    segment is the one whose record holds the first word not received."""
+    per_word = 32 // snap.lanes
+    received = 0
+    for word in range(snap.payload):
+        last = snap.first_token + stages + 2 + (word + 1) * per_word - 1
+        if last < abandon:
+            received = word + 1
+    pos = 0
+    for seg in p.selected(snap.mask):
+        if received < pos + p.rw(seg):
+            return received, seg
+        pos += p.rw(seg)
+    return received, None

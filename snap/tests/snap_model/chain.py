@@ -42,9 +42,12 @@ class Chain:
     """Segments as built, listed from the last (nearest the controller's tail, chain
     position SEGMENTS - 1 in a correct chain) to the first; each (SEG_W, SEG_ID)."""
 
-    def __init__(self, segments, chain_w: int):
+    def __init__(self, segments, chain_w: int, return_stages: int = 0):
+        """return_stages: flops between the last segment and the controller's inputs, on the
+        returned token and the tail alike (a slow return path; the bench can set it)."""
         self.segments = list(segments)
         self.chain_w = chain_w
+        self.return_stages = return_stages
         self.reset()
 
     @staticmethod
@@ -57,12 +60,13 @@ class Chain:
 
     @property
     def stages(self) -> int:
-        return len(self.segments)
+        """Flop stages from the controller's chain outputs back to its inputs."""
+        return len(self.segments) + self.return_stages
 
     def capture_offsets(self, segments: int) -> list:
         """Per segment (tail first), its capture cycle after the specified one: 0 up to the
         SEGMENTS-th place from the head, then one more per place."""
-        stages = self.stages
+        stages = len(self.segments)
         return [max(0, (stages - 1 - index) - segments + 1) for index in range(stages)]
 
     def select_pass(self, head_bits) -> list:

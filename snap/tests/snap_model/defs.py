@@ -10,7 +10,7 @@ COUNT_MAX = 0xFFFF
 READ_LATENCY = 4
 HEADER_MARKER = 0x5A
 TEST_TIMEOUT = 80  # a chain test ends at t + 80 when fewer than two beats come back
-DUMP_TIMEOUT = 80  # a dump is abandoned at t + B + 80
+DUMP_TIMEOUT = 80  # a dump whose payload is not all back by t + B + 80 is abandoned then
 
 # Fault codes
 CHAIN_BROKEN = 0

@@ -19,6 +19,7 @@ axi4_addr_chk.sv
 axi4_strb_sum.sv
 axi4_wr_track.sv
 axi4_rd_track.sv
+axi4_sync.sv
 axi4_status.sv
 axi4_hist.sv
 axi4_cfg.sv

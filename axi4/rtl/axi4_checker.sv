@@ -455,6 +455,26 @@ module axi4_checker
   logic           [    AX_LEN_W-1:0] w_beat;
   logic           [    AX_LEN_W-1:0] r_beat;
 
+  // The trackers start unsynchronised after the block's reset: the watched reset or a SYNC
+  // command says when the interface is empty.
+  logic                              unsync;
+  logic                              cmd_sync;
+  logic                              cmd_clear;
+  logic           [   CMN_EVT_W-1:0] unplaced;
+
+  axi4_sync u_sync (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .aresetn_i(tap_aresetn),
+      .sync_i   (cmd_sync),
+      .w_hs_i   (hs[AX_CH_W]),
+      .b_hs_i   (hs[AX_CH_B]),
+      .r_hs_i   (hs[AX_CH_R]),
+      .clear_i  (cmd_clear),
+      .unsync_o (unsync),
+      .count_o  (unplaced)
+  );
+
   axi4_strb_sum #(
       .STRB_W(StrbW)
   ) u_strb_sum (
@@ -472,6 +492,7 @@ module axi4_checker
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .aresetn_i    (tap_aresetn),
+      .unsync_i     (unsync),
       .aw_hs_i      (hs[AX_CH_AW]),
       .aw_id_i      (tap_aw.id),
       .aw_addr_i    (tap_aw.addr),
@@ -512,6 +533,7 @@ module axi4_checker
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .aresetn_i  (tap_aresetn),
+      .unsync_i   (unsync),
       .ar_hs_i    (hs[AX_CH_AR]),
       .ar_id_i    (tap_ar.id),
       .ar_addr_i  (tap_ar.addr),
@@ -587,7 +609,6 @@ module axi4_checker
   // -------------------------------------------------------------------------------------------
   logic                                               cmd_commit;
   logic                                               cmd_cancel;
-  logic                                               cmd_clear;
   logic                                               cmd_rearm;
   logic                                               cmd_sw_trig;
   logic        [    AX_NUM_FAULTS-1:0]                sticky_clr;
@@ -669,6 +690,7 @@ module axi4_checker
       .cmd_clear_o       (cmd_clear),
       .cmd_rearm_o       (cmd_rearm),
       .cmd_sw_trig_o     (cmd_sw_trig),
+      .cmd_sync_o        (cmd_sync),
       .sticky_clr_o      (sticky_clr),
       .cap_sticky_clr_o  (cap_sticky_clr),
       .stg_we_o          (stg_we),
@@ -692,6 +714,8 @@ module axi4_checker
       .rd_untracked_i    (rd_untracked),
       .rd_stuck_i        (rd_stuck),
       .aresetn_i         (tap_aresetn),
+      .unsync_i          (unsync),
+      .unplaced_i        (unplaced),
       .wr_tracked_i      (wr_tracked),
       .rd_tracked_i      (rd_tracked),
       .early_i           (early_count),

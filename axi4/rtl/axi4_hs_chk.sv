@@ -62,7 +62,7 @@ module axi4_hs_chk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_prev_q    <= 1'b0;
-      aresetn_prev_q <= 1'b1;  // as the tap: the block's reset is no watched reset
+      aresetn_prev_q <= 1'b1;  // only seen in the cycle after the reset, with no VALID
       wait_cnt_q     <= '0;
       flagged_q      <= 1'b0;
     end else begin

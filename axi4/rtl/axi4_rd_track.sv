@@ -1,7 +1,8 @@
 // axi4_rd_track: read tracker of the AXI4 checker bank, stage E. A table of tracked reads with
 // a one-hot age matrix: an R beat is matched to the oldest outstanding read of its RID, so
 // same-ID reads return in order and different IDs interleave freely. Checks RID, RLAST and
-// EXOKAY, read liveness, and counts per ID the reads it could not take (capacity).
+// EXOKAY, read liveness, and counts per ID the reads it could not take (capacity). After the
+// block's own reset it stays empty and checks nothing until it is synchronised.
 
 module axi4_rd_track
   import axi4_pkg::*;
@@ -18,6 +19,8 @@ module axi4_rd_track
     input  logic                         rst_ni,
     // verilator lint_on SYNCASYNCNET
     input  logic                         aresetn_i,
+    // The trackers are unsynchronised after the block's reset: take nothing, raise nothing.
+    input  logic                         unsync_i,
     input  logic                         ar_hs_i,
     input  logic      [        ID_W-1:0] ar_id_i,
     input  logic      [      ADDR_W-1:0] ar_addr_i,
@@ -112,6 +115,9 @@ module axi4_rd_track
   logic                  r_is_last;
   logic                  r_lock;
   logic [UntrackedW-1:0] r_untracked;
+  logic                  track;  // out of the watched reset and synchronised
+
+  assign track = aresetn_i && !unsync_i;
 
   always_comb begin
     for (int entry = 0; entry < MAX_RD; entry++) begin
@@ -123,7 +129,7 @@ module axi4_rd_track
     r_any     = |r_match;
     r_is_last = |(r_sel & last_q);
     r_lock    = |(r_sel & lock_q);
-    if (!aresetn_i) begin
+    if (!track) begin
       r_cur = '0;
     end else if (r_first_i) begin
       r_cur = r_sel;
@@ -187,7 +193,7 @@ module axi4_rd_track
   // -------------------------------------------------------------------------------------------
   always_comb begin
     fault_o = '0;
-    if (aresetn_i) begin
+    if (track) begin
       fault_o[AX_RT_NO_READ] = r_first_i && !r_any && (r_untracked == '0);
       fault_o[AX_RT_RLAST]   = r_first_i && r_any && (r_last_i != r_is_last);
       fault_o[AX_RT_EXOKAY]  = r_first_i && r_any && !r_lock && (r_resp_i == AX_RESP_EXOKAY);
@@ -205,7 +211,7 @@ module axi4_rd_track
     ctx_hang_o.addr[ADDR_W-1:0] = hang_addr;
   end
 
-  assign cap_rd_o = aresetn_i && cap_rd;
+  assign cap_rd_o = track && cap_rd;
   assign r_beat_o = (r_hs_i && r_cur_any) ? r_cur_beat : '0;
 
   always_comb begin
@@ -257,7 +263,8 @@ module axi4_rd_track
       beat_q      <= '0;
       untracked_q <= '0;
       r_held_q    <= '0;
-    end else if (!aresetn_i) begin
+    end else if (!track) begin
+      // The watched reset empties the tracker, and it stays empty while unsynchronised.
       valid_q     <= '0;
       last_q      <= '0;
       hflag_q     <= '0;
@@ -342,9 +349,13 @@ module axi4_rd_track
   a_held_match_valid :
   assert property ($onehot0(r_held_q) && ((r_held_q & ~valid_q) == '0));
   a_first_match :
-  assert property (aresetn_i && r_first_i |-> r_cur == r_sel);
+  assert property (track && r_first_i |-> r_cur == r_sel);
   a_held_match_used :
-  assert property (aresetn_i && !r_first_i |-> r_cur == r_held_q);
+  assert property (track && !r_first_i |-> r_cur == r_held_q);
+  // While unsynchronised the tracker holds nothing and places nothing.
+  a_unsync_empty :
+  assert property (unsync_i |-> valid_q == '0 && untracked_q == '0 && r_held_q == '0 &&
+                   r_cur == '0 && fault_o == '0);
   // verilator lint_on SYNCASYNCNET
 `endif
 

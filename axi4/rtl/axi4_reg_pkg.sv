@@ -16,6 +16,7 @@ package axi4_reg_pkg;
   localparam int unsigned REG_PARAM_HIST_BASE = 'h006;
   localparam int unsigned REG_PARAM_CODES = 'h007;
   localparam int unsigned REG_TRACK = 'h02A;
+  localparam int unsigned REG_UNPLACED = 'h02C;
   localparam int unsigned REG_FAULT_STICKY_LO = 'h030;
   localparam int unsigned REG_FAULT_STICKY_HI = 'h031;
   localparam int unsigned REG_FV_INFO = 'h032;
@@ -65,6 +66,12 @@ package axi4_reg_pkg;
   localparam int unsigned STATUS_RD_UNTRACKED_LSB = 13;
   localparam int unsigned STATUS_RD_STUCK_LSB = 14;
   localparam int unsigned STATUS_ARESETN_LSB = 15;
+  localparam int unsigned STATUS_UNSYNC_LSB = 16;
+  // REG_COMMAND: this block's own code, above the frame's
+  localparam logic [3:0] CMD_SYNC = 4'd8;
+  // REG_UNPLACED
+  localparam int unsigned UNPLACED_COUNT_LSB = 0;
+  localparam int unsigned UNPLACED_COUNT_W = 16;
   // REG_COMMIT_STATUS
   localparam int unsigned COMMIT_STATUS_REASON_W = 4;
   // REG_TRACK

@@ -39,6 +39,7 @@ module axi4_slave
     output logic                                               cmd_clear_o,
     output logic                                               cmd_rearm_o,
     output logic                                               cmd_sw_trig_o,
+    output logic                                               cmd_sync_o,
     output logic        [    AX_NUM_FAULTS-1:0]                sticky_clr_o,
     output logic        [       AX_NUM_CAP-1:0]                cap_sticky_clr_o,
     output logic                                               stg_we_o,
@@ -62,6 +63,8 @@ module axi4_slave
     input  logic                                               rd_untracked_i,
     input  logic                                               rd_stuck_i,
     input  logic                                               aresetn_i,
+    input  logic                                               unsync_i,
+    input  logic        [        CMN_EVT_W-1:0]                unplaced_i,
     input  logic        [           WrCntW-1:0]                wr_tracked_i,
     input  logic        [           RdCntW-1:0]                rd_tracked_i,
     input  logic        [            ECntW-1:0]                early_i,
@@ -111,6 +114,7 @@ module axi4_slave
   logic                         cfg_hit;
   cmn_serr_e                    rd_cause;
   cmn_serr_e                    wr_cause;
+  cmn_serr_e                    wr_cause_frame;
   logic                         rd_hist;
   logic      [       WordW-1:0] hist_word;
   logic                         irq_enable_we;
@@ -288,6 +292,7 @@ module axi4_slave
         fixed_value[STATUS_RD_UNTRACKED_LSB] = rd_untracked_i;
         fixed_value[STATUS_RD_STUCK_LSB] = rd_stuck_i;
         fixed_value[STATUS_ARESETN_LSB] = aresetn_i;
+        fixed_value[STATUS_UNSYNC_LSB] = unsync_i;
       end
       FixedOffW'(REG_HIST_VALID): fixed_value = 32'(hist_valid_i);
       FixedOffW'(REG_HIST_WPTR): fixed_value = 32'(hist_wptr_i);
@@ -313,6 +318,7 @@ module axi4_slave
         fixed_value[TRACK_READS_LSB+:TRACK_READS_W]   = TRACK_READS_W'(rd_tracked_i);
         fixed_value[TRACK_EARLY_LSB+:TRACK_EARLY_W]   = TRACK_EARLY_W'(early_i);
       end
+      FixedOffW'(REG_UNPLACED): fixed_value[UNPLACED_COUNT_LSB+:UNPLACED_COUNT_W] = unplaced_i;
       FixedOffW'(REG_FAULT_STICKY_LO): begin
         fixed_wr_ok = 1'b1;
         fixed_value = sticky_i[StickyLoW-1:0];
@@ -400,11 +406,20 @@ module axi4_slave
       .hist_word_o      (hist_word),
       .rd_cause_o       (rd_cause),
       .rd_hist_o        (rd_hist),
-      .wr_cause_o       (wr_cause),
+      .wr_cause_o       (wr_cause_frame),
       .wr_staged_o      (wr_staged)
   );
 
   assign cfg_value = cfg_read(cfg_copy_active ? active_i : staged_i, cfg_offset);
+
+  // SYNC is this block's command code: the frame's decode takes it for a bad code, so the
+  // block performs it and logs no error in its place.
+  logic sync_write;
+
+  assign sync_write = low_page && (fixed_off == FixedOffW'(REG_COMMAND)) &&
+      (s1_wdata[COMMAND_CODE_LSB+:COMMAND_CODE_W] == CMD_SYNC);
+  assign wr_cause = sync_write ? CMN_SERR_NONE : wr_cause_frame;
+  assign cmd_sync_o = s1_write && sync_write;
 
   // Writes of this map's own registers; the write's error cause comes from the decode.
   logic wr_sticky_lo;
@@ -479,6 +494,7 @@ module axi4_slave
         cmd_clear_o,
         cmd_rearm_o,
         cmd_sw_trig_o,
+        cmd_sync_o,
         stg_we_o,
         |sticky_clr_o,
         |cap_sticky_clr_o,
@@ -490,6 +506,10 @@ module axi4_slave
   a_bad_write_no_action :
   assert property (s1_write && wr_cause != CMN_SERR_NONE |-> !stg_we_o &&
                    sticky_clr_o == '0 && cap_sticky_clr_o == '0 && !time_load_o);
+  // A SYNC write is the only command write the frame's decode rejects and the block takes.
+  a_sync_is_bad_frame_code :
+  assert property (cmd_sync_o |-> wr_cause_frame == CMN_SERR_WR_BAD_COMMAND &&
+                   wr_cause == CMN_SERR_NONE);
   a_error_event :
   assert property (serr_event == ((s1_read && rd_cause != CMN_SERR_NONE) ||
                                   (s1_write && wr_cause != CMN_SERR_NONE)));

@@ -49,12 +49,9 @@ module axi4_tap #(
     output logic     trig_o
 );
 
-  // Control bits are reset so that a reset of the block never shows a handshake. The tapped
-  // ARESETn resets high: the block's own reset is no release of the watched reset, so a VALID
-  // in the first cycle after it is not taken for one just after ARESETn.
+  // Control bits are reset so that a reset of the block never shows a handshake.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aresetn_o <= 1'b1;
       awvalid_o <= 1'b0;
       awready_o <= 1'b0;
       wvalid_o  <= 1'b0;
@@ -67,7 +64,6 @@ module axi4_tap #(
       rready_o  <= 1'b0;
       trig_o    <= 1'b0;
     end else begin
-      aresetn_o <= aresetn_i;
       awvalid_o <= awvalid_i;
       awready_o <= awready_i;
       wvalid_o  <= wvalid_i;
@@ -80,6 +76,14 @@ module axi4_tap #(
       rready_o  <= rready_i;
       trig_o    <= trig_i;
     end
+  end
+
+  // The watched ARESETn is sampled at every edge, through the block's own reset too: the first
+  // cycle after that reset then knows whether the interface was in reset in the cycle before
+  // (VALID just after ARESETn), and an interface held in reset across the block's reset
+  // synchronises the trackers at once.
+  always_ff @(posedge clk_i) begin
+    aresetn_o <= aresetn_i;
   end
 
   // Payloads are data: not reset, only used when their VALID flop is high.

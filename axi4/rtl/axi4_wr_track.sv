@@ -2,7 +2,8 @@
 // with a one-hot age matrix, the data order queue with the burst in progress, and the queue
 // of write beats that arrive ahead of their address. Checks WLAST, WSTRB lanes (also of early
 // beats once their address arrives), the write response rules and write liveness; reports
-// capacity events and runs lost mode when a write or an early beat cannot be held.
+// capacity events and runs lost mode when a write or an early beat cannot be held. After the
+// block's own reset it stays empty and checks nothing until it is synchronised.
 
 module axi4_wr_track
   import axi4_pkg::*;
@@ -22,6 +23,8 @@ module axi4_wr_track
     input  logic                              rst_ni,
     // verilator lint_on SYNCASYNCNET
     input  logic                              aresetn_i,
+    // The trackers are unsynchronised after the block's reset: take nothing, raise nothing.
+    input  logic                              unsync_i,
     // AW handshake and its payload
     input  logic                              aw_hs_i,
     input  logic           [        ID_W-1:0] aw_id_i,
@@ -155,11 +158,13 @@ module axi4_wr_track
   // -------------------------------------------------------------------------------------------
   // Address side: a taken AW and its lanes
   // -------------------------------------------------------------------------------------------
+  logic                 track;  // out of the watched reset and synchronised
   logic                 waiting;  // a tracked write is waiting for data at the start of N
   logic                 aw_take;
   logic [AX_LANE_W-1:0] new_lo0;
   logic [AX_LANE_W-1:0] new_wmask;
 
+  assign track     = aresetn_i && !unsync_i;
   assign waiting   = oq_cnt_q != '0;
   assign aw_take   = aw_hs_i && !lost_q && !all_valid;
   assign new_lo0   = AX_LANE_W'(aw_addr_i[BUS_SIZE-1:0]);
@@ -293,7 +298,7 @@ module axi4_wr_track
     for (int entry = 0; entry < MAX_WR; entry++) begin
       b_addr = b_addr | (b_sel[entry] ? addr_q[entry] : '0);
     end
-    if (!aresetn_i) begin
+    if (!track) begin
       b_cur = '0;
     end else if (b_first_i) begin
       b_cur = b_done ? b_sel : '0;
@@ -357,11 +362,11 @@ module axi4_wr_track
   assign lost_exit = lost_q && quiet && !aw_hs_i && !w_hs_i && !b_hs_i;
 
   // -------------------------------------------------------------------------------------------
-  // Outputs: faults and contexts (all gated by the watched reset)
+  // Outputs: faults and contexts (all gated by the watched reset and the synchronisation)
   // -------------------------------------------------------------------------------------------
   always_comb begin
     fault_o = '0;
-    if (aresetn_i) begin
+    if (track) begin
       fault_o[AX_WT_WLAST]         = known_wlast_bad || early_wlast_bad;
       fault_o[AX_WT_WSTRB]         = known_wstrb_bad || early_wstrb_bad;
       fault_o[AX_WT_B_NO_ADDR]     = b_first_i && !b_any && !lost_q;
@@ -404,8 +409,8 @@ module axi4_wr_track
     ctx_hang_o.addr[ADDR_W-1:0] = hang_addr;
   end
 
-  assign cap_wr_o    = aresetn_i && cap_wr;
-  assign cap_early_o = aresetn_i && cap_early;
+  assign cap_wr_o    = track && cap_wr;
+  assign cap_early_o = track && cap_early;
   assign lost_o      = lost_q;
   assign w_early_o   = w_early;
   assign w_beat_o    = w_known ? cur_beat_q : '0;
@@ -549,8 +554,9 @@ module axi4_wr_track
       w_mid_q     <= 1'b0;
       quiet_sat_q <= 1'b0;
       b_held_q    <= '0;
-    end else if (!aresetn_i || lost_exit) begin
-      // The watched reset empties the tracker; leaving lost mode starts it afresh.
+    end else if (!track || lost_exit) begin
+      // The watched reset empties the tracker, and it stays empty while unsynchronised;
+      // leaving lost mode starts it afresh.
       valid_q    <= '0;
       done_q     <= '0;
       hflag_q    <= '0;
@@ -564,7 +570,7 @@ module axi4_wr_track
       ecnt_q     <= '0;
       lost_q     <= 1'b0;
       b_held_q   <= '0;
-      if (!aresetn_i) begin
+      if (!track) begin
         wr_open_q   <= '0;
         w_lead_q    <= '0;
         w_mid_q     <= 1'b0;
@@ -671,9 +677,13 @@ module axi4_wr_track
   a_held_match_valid :
   assert property ($onehot0(b_held_q) && ((b_held_q & ~(valid_q & done_q)) == '0));
   a_first_match :
-  assert property (aresetn_i && b_first_i |-> b_cur == (b_done ? b_sel : '0));
+  assert property (track && b_first_i |-> b_cur == (b_done ? b_sel : '0));
   a_held_match_used :
-  assert property (aresetn_i && !b_first_i |-> b_cur == b_held_q);
+  assert property (track && !b_first_i |-> b_cur == b_held_q);
+  // While unsynchronised the tracker holds nothing and places nothing.
+  a_unsync_empty :
+  assert property (unsync_i |-> valid_q == '0 && oq_cnt_q == '0 && ecnt_q == '0 && !lost_q &&
+                   b_held_q == '0 && b_cur == '0 && fault_o == '0);
   // The age matrix is antisymmetric over valid entries.
   for (genvar row = 0; row < MAX_WR; row++) begin : gen_age_asserts
     for (genvar col = 0; col < MAX_WR; col++) begin : gen_age_col

@@ -160,6 +160,8 @@ strobe summary  ``axi4/rtl/axi4_strb_sum.sv``    any / lowest / highest set WSTR
 status          ``axi4/rtl/axi4_status.sv``      E/W registers, ``trig_o``, common status bank
                                                  for faults and one for capacity events
 history         ``axi4/rtl/axi4_hist.sv``        common history ring of handshake cycles
+synchronisation ``axi4/rtl/axi4_sync.sv``        unsynchronised state after the block's
+                                                 reset, unplaced-beat counter
 configuration   ``axi4/rtl/axi4_cfg.sv``         common shadow, validated COMMIT
 slave           ``axi4/rtl/axi4_slave.sv``       register map on the common front end,
                                                  decode and time registers
@@ -189,6 +191,8 @@ trackers →       ``cap_*_o``       capacity events ``CAP_WR``, ``CAP_EARLY``, 
 status
 status → history ``any_e_o``       an enabled fault in this E cycle (entry flag, ring
                                    trigger one cycle later)
+sync → trackers  ``unsync_o``      the trackers are unsynchronised (F): they take nothing
+                                   and raise nothing
 cfg → all        ``cfg_active``    the active configuration (F)
 ================ ================= =============================================================
 
@@ -207,12 +211,17 @@ own status, configuration and history are not touched by ARESETn.
 Reset of the block
 ------------------
 
-``rst_ni`` returns every control flop to its reset value at once: trackers empty, lost
-mode off, status, configuration, history (RECORDING, empty), register port. The tap's
-ARESETn flop resets high, so the block's own reset is not taken for a release of the
-watched reset (a VALID in the first cycle after ``rst_ni`` is not ``VALID_RESET``).
-Transactions in flight on the watched interface at the block's reset are unknown to the
-trackers afterwards: their remaining W beats are taken as early beats of the next address,
-and their B and R beats are flagged (``B_NO_ADDR``, ``R_NO_READ``), as survey_probe flags
-responses of reads from before its reset. The integrator applies ``rst_ni`` with the watched
-interface in reset or idle.
+``rst_ni`` returns every control flop to its reset value at once: trackers empty and
+unsynchronised, lost mode off, status, configuration, history (RECORDING, empty), register
+port. The one control flop it does not reset is the tap's ARESETn flop, which takes the pin
+at every edge, so the first cycle after ``rst_ni`` knows the ARESETn of the cycle before:
+``VALID_RESET`` checks from that cycle (:doc:`rules`, After the block's reset). The
+integrator releases ``rst_ni`` synchronously to ``clk_i``, so at least one clock edge falls
+while it is low and that flop holds the pin, never its power-up value, when the block leaves
+reset.
+``rst_ni`` may be applied while the watched interface is busy. The transactions in flight
+are unknown afterwards, so the trackers stay unsynchronised, count the W, B and R beats they
+cannot place and raise no tracker fault, until the first tapped ARESETn low or a SYNC
+command from software that declares the interface idle (:doc:`trackers`, Synchronisation
+after the block's reset). The handshake and address rules check from the first cycle. A
+reset applied with the watched interface in reset ends synchronised at once.

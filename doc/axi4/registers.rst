@@ -23,14 +23,16 @@ addr    name                 acc  content
 0x006   REG_PARAM_HIST_BASE  RO   first word address of the history window
 0x007   REG_PARAM_CODES      RO   [7:0] fault codes (50), [15:8] counter width (16),
                                   [23:16] reason codes (4), [31:24] capacity events (3)
-0x010   REG_COMMAND          WO   [3:0] 1 COMMIT, 2 CANCEL, 3 CLEAR, 4 REARM, 5 SW_TRIGGER;
-                                  0 and 6-15 dropped, ``WR_BAD_COMMAND``
+0x010   REG_COMMAND          WO   [3:0] 1 COMMIT, 2 CANCEL, 3 CLEAR, 4 REARM, 5 SW_TRIGGER
+                                  (the frame's), 8 SYNC (this block's); 0, 6, 7 and 9-15
+                                  dropped, ``WR_BAD_COMMAND``
 0x011   REG_IRQ_ENABLE       RW   [5:0] enables (reset 0)
 0x012   REG_IRQ_PENDING      W1C  [5:0] pending causes (:doc:`status`)
 0x020   REG_STATUS           RO   [1:0] history state (0 RECORDING, 1 POST, 2 FROZEN),
                                   [8] ``fault_o``, [9] record valid, [10] history trigger
                                   placed, [12] WR_LOST, [13] RD_UNTRACKED, [14] RD_STUCK,
-                                  [15] tapped ARESETn
+                                  [15] tapped ARESETn, [16] UNSYNC (trackers
+                                  unsynchronised after the block's reset)
 0x021   REG_HIST_VALID       RO   valid entries
 0x022   REG_HIST_WPTR        RO   next position written
 0x023   REG_HIST_TRIG        RO   [15:0] index of the first entry in or after the trigger
@@ -45,6 +47,8 @@ addr    name                 acc  content
 0x029   REG_COMMIT_COUNT     RO   [15:0] landed commits (saturating)
 0x02A   REG_TRACK            RO   [5:0] tracked writes, [13:8] tracked reads, [20:16] held
                                   early beats
+0x02C   REG_UNPLACED         RO   [15:0] W, B and R beats not placed while unsynchronised
+                                  (saturating)
 0x030   REG_FAULT_STICKY_LO  W1C  [31:0] sticky bits of codes 0-31
 0x031   REG_FAULT_STICKY_HI  W1C  [17:0] sticky bits of codes 32-49
 0x032   REG_FV_INFO          RO   [5:0] code, [10:8] channel, [31] valid
@@ -62,10 +66,17 @@ addr    name                 acc  content
 0x040+k REG_FAULT_COUNTk     RO   [15:0] counter of fault code k, k = 0..49 (0x040-0x071)
 ======= ==================== ==== ===========================================================
 
-CLEAR clears sticky bits and counters of faults and capacity events, the record, the
-landed-commit counter, the reject error and the slave error log; not the history, the
-interrupt pending bits, the trackers or the configuration. Record and error-log times are 0
-while empty; the high-word latches follow :doc:`../registers`.
+CLEAR clears sticky bits and counters of faults and capacity events, the unplaced counter,
+the record, the landed-commit counter, the reject error and the slave error log; not the
+history, the interrupt pending bits, the trackers (nor their UNSYNC state) or the
+configuration. Record and error-log times are 0 while empty; the high-word latches follow
+:doc:`../registers`.
+
+SYNC (code 8) tells the trackers, while UNSYNC is set, that the watched interface is idle:
+UNSYNC clears at the end of its S1 cycle and the handshakes on the pins from that cycle on
+are tracked (:doc:`trackers`). With UNSYNC clear it does nothing. It is a code of this
+block, above the frame's 1 to 5; the frame's decode takes it for a bad code, and the
+block's slave accepts it in its place (no error is logged).
 
 Writes to RO registers, the active region and the history window are ``WR_READ_ONLY``,
 decided in this order: a fixed register, the staged region, the active region and the

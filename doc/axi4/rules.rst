@@ -44,6 +44,34 @@ bounded time, a hang rather than a rule: with a constant limit it fires in the
 ``ready_limit``-th waiting cycle; after a COMMIT lowers the limit below a running wait it
 fires in the first E cycle under the new limit. A reset or a handshake ends a wait.
 
+After the block's reset
+-----------------------
+
+The handshake rules need cycle N − 1 of their channel: whether it was a waiting cycle, its
+payload and its ARESETn. In N0, the first pin cycle after ``rst_ni`` (the one whose closing
+edge is the first with ``rst_ni`` high), they take:
+
+================== ======================================================================
+term of N0 − 1     taken as
+================== ======================================================================
+waiting            no: ``VALID_DROP`` and ``UNSTABLE`` are not evaluated in N0; a VALID
+                   high in N0 is a first VALID cycle. From N0 + 1 on, N0's waiting state
+                   and payload are in flops and both rules check as always
+ARESETn            the pin's value in N0 − 1 (the tap's ARESETn flop samples the pin also
+                   while ``rst_ni`` is low): ``VALID_RESET`` checks from N0
+the current wait   none: a VALID waiting in N0 starts its wait there, and ``READY_WAIT``
+                   fires in the ``ready_limit``-th waiting cycle counted from N0, never
+                   earlier than the real wait's
+================== ======================================================================
+
+So a VALID already high and waiting when the block leaves reset raises nothing for its own
+sake: it is a beat presented in N0, stable from then on.
+
+The address rules check every handshake from N0. The tracker rules (codes 40 to 49) are held
+off while the trackers are unsynchronised after the block's reset: until a tapped ARESETn
+low or a SYNC command (:doc:`trackers`, last section). A reset of the block applied with the
+watched interface in reset ends synchronised, so every rule checks from N0.
+
 Address rules (AW and AR)
 -------------------------
 
@@ -152,4 +180,5 @@ code  name             condition
 ===== ================ ==========================================================================
 
 What each event stops checking, and when checking resumes, is in :doc:`trackers`. Legal
-traffic never raises a fault, whatever the capacity.
+traffic never raises a fault, whatever the capacity. No capacity event is raised while the
+trackers are unsynchronised: they take nothing then.

@@ -37,6 +37,13 @@ The handshake codes of a channel take the channel's payload of cycle N. For W th
 write in progress, with or without a W beat in the cycle: the oldest tracked write waiting
 for data at the start of N, its ID, address and next beat index (0 when none waits). For B
 and R they take the entry the beat was matched to in its first VALID cycle (:doc:`trackers`).
+Unplaced beats: one more 16-bit saturating counter (REG_UNPLACED), of the W, B and R
+handshakes in E cycles while the trackers are unsynchronised after the block's reset
+(:doc:`trackers`, last section), up to 3 a cycle. It is in W like the fault counters: the E
+cycle's count of such handshakes is registered with the fault vector and added at the end
+of W; CLEAR restarts it at that W cycle's count. Only ``rst_ni`` resets it. It sets no
+sticky bit, raises no interrupt and does not pulse ``trig_o``.
+
 Outputs, all flops:
 
 * ``trig_o``: high in the W cycle after every E cycle with an enabled fault, and in the

@@ -5,7 +5,8 @@ Both trackers work in E from the tap flops and their own state flops. A transact
 *tracked* when its address handshake found room; each check uses the state at the start of
 the cycle, and every update lands at its end, so a response in the cycle of its own address
 or last data handshake finds nothing (B and R strictly follow, section A3.3.1). While the
-tapped ARESETn is low both trackers are empty and take nothing.
+tapped ARESETn is low both trackers are empty and take nothing; after the block's own reset
+they take nothing until they are synchronised (last section).
 
 Write tracker (``axi4_wr_track``)
 ---------------------------------
@@ -130,3 +131,96 @@ event            what stops                resumes
 ``CAP_RD``       reads and R beats of that its ID's untracked reads have all returned
                  ID only                   their last beat
 ================ ========================= ==============================================
+
+Synchronisation after the block's reset
+---------------------------------------
+
+The block's own reset (``rst_ni``) may come while the watched interface is busy. The
+transactions in flight then are unknown to the trackers, and no beat that follows can be
+tied to an address seen since the reset: AXI4 lets a write beat come before or after its
+address, so a W beat may end a burst from before the reset or start one still to come; and
+a B or R beat of an ID follows every earlier transaction of that ID, so even a tracked
+address does not tell whose response a beat is. So after ``rst_ni`` both trackers are
+*unsynchronised*: they place nothing and fault nothing until they are told the interface is
+empty, by the watched reset or by software.
+
+::
+
+   rst_ni ──► UNSYNCHRONISED ──(tapped ARESETn low in an E cycle)──► SYNCHRONISED
+                    │          ──(SYNC command, its S1 cycle)──────►   (checking as
+                    │                                                   before; SYNC
+                    └─ W, B, R handshakes counted (REG_UNPLACED)        does nothing)
+
+In an E cycle that starts unsynchronised:
+
+* AW and AR handshakes are not taken; no W beat is checked or held early; no B or R beat is
+  matched, so nothing retires. Both trackers stay empty (tables, order queue, burst in
+  progress, early queue, lost mode, quiet counters, untracked counts all at their reset
+  values), as in a cycle of the watched reset.
+* Every W, B and R handshake is a beat that *cannot be placed*: it adds 1 to the unplaced
+  counter (up to 3 in a cycle, one per channel). AW and AR handshakes are not counted.
+* None of the tracker codes is raised (``WLAST``, ``WSTRB``, ``B_NO_ADDR``,
+  ``B_BEFORE_LAST``, ``B_EXOKAY``, ``R_NO_READ``, ``RLAST``, ``R_EXOKAY``, ``WR_HANG``,
+  ``RD_HANG``), and none of the capacity events (``CAP_WR``, ``CAP_RD``, ``CAP_EARLY``).
+* The handshake rules of all five channels and the address rules of AW and AR check as
+  always (:doc:`rules`), from the first cycle after the reset.
+* The history takes its entries as always; a W beat's "early" flag is set (no write is
+  known) and its beat index is 0, an R beat's index is 0.
+
+The state is one flop, set by ``rst_ni``; status bit ``UNSYNC`` (REG_STATUS) shows it, and
+REG_TRACK reads 0 while it is set. It clears at the end of the E cycle of the event:
+
+===================================== ================================ =======================
+event                                 last unsynchronised E cycle      first pin cycle tracked
+===================================== ================================ =======================
+ARESETn low in the last cycle of the  none                             N0, the first pin
+block's reset (cycle R, whose                                          cycle after the
+closing edge is the last with                                          reset
+``rst_ni`` low)
+ARESETn low in pin cycle A (A ≥ N0)   the E cycle of A                 A + 1 (tracking starts
+                                                                       as after any watched
+                                                                       reset)
+SYNC with its S1 in cycle C           the E cycle in C (pins of C − 1) C: the E cycle after
+                                                                       S1 is the first
+                                                                       checked
+===================================== ================================ =======================
+
+After ARESETn the trackers are empty because the interface is: nothing can be in flight
+across a watched reset, and the first cycle after it has no VALID (``VALID_RESET``). The
+tap's ARESETn flop takes the pin at every clock edge, also while ``rst_ni`` is low (it is
+the only tap control flop without a reset), so ARESETn low in cycle R counts as an assertion
+seen: a block reset applied with the interface in reset, as every bench applies it, ends
+synchronised and checks exactly as before.
+
+**SYNC.** A REG_COMMAND write with code 8 (:doc:`registers`) is software's statement that no
+transaction is in flight on the interface: every address handshake has had its response
+(B, or R with RLAST) and every W beat has been accepted. While unsynchronised, it clears the
+state at the end of its S1 cycle, with the trackers empty; the handshakes on the pins from
+the S1 cycle on are tracked and checked. While synchronised it does nothing (and is no
+error): it never empties a tracker that holds transactions, so it does not end lost mode or
+an untracked count; those keep their own resynchronisation (above). A SYNC in the S1 cycle
+that sees ARESETn low has the same effect as either alone.
+
+If a transaction is in fact in flight at the S1 cycle, the checker takes the interface as
+empty and checks what follows against that:
+
+* its B: ``B_NO_ADDR``, or, when a write of BID has been tracked since, matched to that
+  write (``B_BEFORE_LAST``, ``B_EXOKAY`` against it, and it retires it);
+* its R beats: ``R_NO_READ``, or matched to a read of RID tracked since (``RLAST``,
+  ``R_EXOKAY`` against it);
+* its remaining W beats: held early and taken by the next write address as its first beats
+  (``WLAST``, ``WSTRB`` against that burst; ``CAP_EARLY`` and lost mode past ``EARLY_W``);
+* a B or R beat already waiting at the S1 cycle (its first VALID cycle before it) is neither
+  matched nor counted, wherever its handshake falls: its rules are decided in its first VALID
+  cycle, which was unsynchronised.
+
+These faults report that the interface was not empty at the SYNC; they are not false alarms
+on legal traffic. Software issues SYNC only when it knows the interface idle (its managers
+stopped and their responses all back).
+
+**Unplaced counter.** 16 bits, saturating at 65,535, reset to 0 by ``rst_ni`` and not by
+ARESETn or SYNC (it keeps what was counted before synchronisation), read at REG_UNPLACED.
+It is a W-stage counter like the fault counters (:doc:`status`): a beat whose handshake is
+on the pins in cycle N is counted at the end of N + 2 and visible to a read whose S1 cycle
+is N + 3 or later. CLEAR restarts it at the beats of the W cycle it falls in (the E cycle
+before its S1 cycle), as a fault counter restarts at that cycle's fault.

@@ -4,7 +4,7 @@ Verification
 The block is verified against a Python reference model written from this chapter and from
 the AMBA AXI and ACE Protocol Specification (AXI4), not from the RTL. Every expected value comes from the model or from a hand-worked case, never from the
 design. ``make test-axi4`` runs ``python -m pytest -q axi4/tests``: the model's unit tests,
-then the top-level bench on four builds.
+the top-level bench on four builds, and the checker-reset bench on two of them.
 
 Method
 ------
@@ -41,8 +41,12 @@ file             content
 ``checker.py``   E stage: handshake rules per channel, address rules, write tracker (table by
                  age, in-order data queue, beat counter, early beats, lost mode and the quiet
                  detector), read tracker (table by age, oldest per RID, untracked counts),
-                 liveness, capacity events, each violation's context
-``block.py``     the whole block per cycle: tap, E/W registers, status banks (sticky bits,
+                 liveness, capacity events, each violation's context; the unsynchronised
+                 state after the block's reset (nothing taken, matched or faulted, W, B and
+                 R handshakes counted as unplaced) and its end at a tapped ARESETn low or a
+                 SYNC
+``block.py``     the whole block per cycle: tap (its ARESETn flop keeps the pin of the last
+                 reset cycle), E/W registers, unplaced counter, status banks (sticky bits,
                  counters, first-violation record), history ring, configuration shadow,
                  register port (latency 4, error log, interrupts), time base and latches
 ``traffic.py``   the bench's AXI4 manager and subordinate (below); byte lanes from the
@@ -65,6 +69,8 @@ W, AR sinks; B, R sources) and produces one set of pins per cycle:
   across IDs, in order per ID; exclusive read and write pairs with EXOKAY or OKAY;
 * random VALID gaps and READY back-pressure on all five channels, re-drawn from time to time
   (from always ready to 15 %); payloads held while waiting;
+* channels held back: VALID low on chosen channels (to fill the trackers), READY low on
+  chosen channels (a VALID kept waiting, across the block's reset);
 * optional limits above the trackers' capacity (capacity tests) and optional faults on the
   pins (perturbed traffic: a strobe bit, EXOKAY, a reserved cache or burst, a BID, RLAST,
   data or address changed for one cycle).
@@ -191,12 +197,97 @@ point               bins
 ``top.stall``       per channel: handshake at once, after 1, 2-3, 4 or more wait cycles
 =================== ===============================================================
 
+Checker-reset bench (``axi4/tests/reset/``)
+-------------------------------------------
+
+The block's own reset while the watched interface is busy (:doc:`trackers`, Synchronisation
+after the block's reset; :doc:`rules`, After the block's reset). It reuses the top-level
+harness and environment unchanged (``axi4_top_tb.sv``, ``axi4_top_env.py``): ``rst_ni`` is
+pulled low for some cycles while the bench goes on driving the watched pins, and the model
+restarts at the release with the tap's ARESETn flop holding the pin of the last reset cycle.
+Every output is compared in every cycle and every register read word for word, as in the top
+bench; each directed case also checks the model against its hand-worked faults, record
+(with its time where stated), unplaced count and UNSYNC state. Builds ``d64i4`` (every test)
+and ``d32i4`` (every test but ``unplaced_saturation``), the top bench's build folders.
+
+The model's own tests of the same rules run without a simulator
+(``axi4/tests/reset/test_reset_model.py``): every first-cycle and VALID_RESET case of the
+table below against its hand-worked faults and record; the unplaced counter's timing (a beat
+in pins cycle N counted at the end of N + 2), its restart at CLEAR and that SYNC keeps it;
+random traffic with the reset at a busy point at five builds (the four above and MAX_WR =
+MAX_RD = 2, EARLY_W = 1), three points each: no fault, no capacity event, every tracker
+structure at its reset value while unsynchronised, then ARESETn, legal traffic and an
+orphan B caught; SYNC while synchronised keeps a tracked write.
+
+Reset points of the random cases: the traffic runs until a cycle with a write burst partly
+sent, writes waiting for their B, reads outstanding, a read partly returned and one to three
+VALIDs waiting; those VALIDs are kept waiting (READY low) through ``rst_ni`` (1 to 5 cycles,
+ARESETn high, the other channels going on) and the first two cycles after it.
+
+==================================== =====================================================================
+test                                 checks
+==================================== =====================================================================
+reset_traffic_then_aresetn           three seeds and reset points: no fault, no capacity event, UNSYNC,
+                                     REG_TRACK 0 and the unplaced count read under traffic; ARESETn in the
+                                     middle of the traffic synchronises: new legal traffic raises nothing,
+                                     the unplaced count is kept, an orphan B (``B_NO_ADDR``) and a missing
+                                     WLAST (``WLAST``) are caught
+reset_traffic_then_sync              two seeds and reset points, traffic above the trackers' capacity while
+                                     unsynchronised (no capacity event; the bench checks that the capacity
+                                     was exceeded); drained, SYNC at the quiet point, tracked legal traffic
+                                     raises nothing; ``B_NO_ADDR``, ``R_NO_READ`` and ``WLAST`` caught
+reset_perturbed_traffic              rst_ni at a busy point, then 3,000 cycles of traffic with faults on
+                                     the pins: the handshake codes as the model's, no tracker code and no
+                                     capacity event while unsynchronised, every counter read back
+channel_rules_first_cycle            ARESETn high, a VALID waiting across ``rst_ni``: a payload changed in
+                                     N0 is legal; ``AW_UNSTABLE``, ``R_UNSTABLE``, ``W_VALID_DROP`` and
+                                     ``B_VALID_DROP`` in N0 + 1; ``AW_CROSS_4K`` and ``AR_BURST_RSVD`` on
+                                     handshakes of N0, ``AR_EXCL_BYTES`` in N0 + 1; records and times
+ready_wait_from_n0                   an AR waiting 20 cycles before the reset and across it: with
+                                     ``ready_limit`` 40 committed after it, ``AR_READY_WAIT`` fires for
+                                     pins cycle N0 + 39 (record time 40)
+valid_reset_first_cycle              per channel: VALID in N0 with ARESETn low in N0 (in reset), with
+                                     ARESETn low in the last reset cycle and high in N0 (with the orphan
+                                     B or R rule for B and R), and the legal case with ARESETn high in both
+synchronised_at_once                 ARESETn low in the last reset cycle: an orphan B in N0 + 1 is caught;
+                                     ARESETn low in a later cycle A: beats up to A − 1 counted, an orphan
+                                     after it caught; SYNC in cycles with ARESETn low
+sync_write_in_flight                 SYNC with a write's address and first beat before it: its last beat is
+                                     held early and taken by the next address (``WLAST`` at beat 0), its B
+                                     is ``B_NO_ADDR``
+sync_b_matched_to_later_write        an old B before a tracked write's last beat (``B_BEFORE_LAST``), an
+                                     old EXOKAY B matched to a tracked write (``B_EXOKAY``) and retiring
+                                     it, so that write's own B is ``B_NO_ADDR``
+sync_read_in_flight                  an old last R beat taken as beat 0 of a read tracked after the SYNC:
+                                     ``RLAST`` twice, then ``R_NO_READ``
+sync_beats_waiting                   a B and an R waiting across the SYNC while a write and a read of their
+                                     IDs are tracked: neither matched nor counted at their handshakes
+sync_boundary                        SYNC's S1 in cycle C: a B of C − 1 counted and its AR not taken (its R
+                                     is ``R_NO_READ``), the AR of C tracked; a W waiting across the SYNC is
+                                     held early and taken by the next address
+sync_keeps_lost_mode                 SYNC while synchronised: lost mode, an untracked read and the tracked
+                                     counts stay; they end by their own rules; an orphan B caught after
+unsync_registers                     status, tracker fill and the unplaced count read every few cycles
+                                     under traffic; CLEAR restarts the count; the history of unsynchronised
+                                     traffic frozen and read back; REG_UNPLACED read-only; codes 6, 7, 9
+                                     still ``WR_BAD_COMMAND``; SYNC clears UNSYNC, SYNC again changes
+                                     nothing and logs nothing, a write in flight stays tracked
+unplaced_saturation                  a W, a B and an R handshake in every cycle: the count stops at 65,535
+                                     after 21,846 cycles; CLEAR with beats in every cycle restarts it at 3
+==================================== =====================================================================
+
 Known failures
 --------------
 
 None at present. A case that fails against the specification is marked
-``xfail(strict=True)`` in ``axi4/tests/top/test_axi4_top.py`` (``KNOWN_FAILURES``), with its
-reason, and listed here.
+``xfail(strict=True)`` in ``axi4/tests/top/test_axi4_top.py`` or
+``axi4/tests/reset/test_axi4_reset.py`` (``KNOWN_FAILURES``), with its reason, and listed
+here.
+
+Readings of this chapter the model takes where it leaves a choice, for the block's reset:
+UNSYNC in REG_STATUS is the state at the start of the read's S1 cycle (as WR_LOST); while
+unsynchronised the context of a B or R handshake code has address 0 and beat 0 (no entry was
+matched), that of a W handshake code is all 0 (no write known).
 
 Readings of this chapter the model takes where it leaves a choice: the W stage (status
 bank, ``fault_o``) works under the enables of the E cycle it takes; the interrupt causes
@@ -209,12 +300,15 @@ Not covered yet
 
 * ``DATA_W`` 256 to 1024 and ``HIST_DEPTH`` above 64 are not built by the bench;
   ``USER_W`` > 0 only at ``d32i4``.
-* ``rst_ni`` during traffic with ARESETn high (transactions in flight lost to the block) is
-  not specified and not tested.
+* The block's reset during traffic runs at two builds (``d64i4``, ``d32i4``), at five random
+  reset points per build and the directed cases; the saturation of the unplaced counter at
+  ``d64i4`` only. A reset point has W, B and R beats in flight and up to three waiting
+  VALIDs, not every channel's VALID waiting at once.
 * ``EARLY_W`` 1 and ``MAX_WR`` / ``MAX_RD`` 2 run in the model's unit tests only.
 * ``WR_STAGED_LOCKED`` cannot occur (a valid COMMIT never pends) and CANCEL has nothing to
   cancel: both are only exercised as commands that change nothing.
 * Code coverage, formal proofs and mutants are not part of ``test-axi4``.
 
 Every case in the tables runs against the RTL in ``make test-axi4`` (about three minutes on
-two cores with the four builds); the model's unit tests need no simulator.
+two cores with the four builds, and under a minute more for the checker-reset bench, whose
+builds are the top bench's); the model's unit tests need no simulator.

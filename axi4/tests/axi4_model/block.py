@@ -117,13 +117,16 @@ class Block:
         self.reset()
 
     # -- the block's own reset: cycle 0 is the cycle in which rst_ni is released -------------
-    def reset(self):
+    def reset(self, aresetn: int = 0):
+        """rst_ni released. `aresetn` is the pin's ARESETn in the last cycle of the reset: the
+        tap's ARESETn flop takes the pin at every edge, also while rst_ni is low; every other
+        tap control flop is reset (no VALID)."""
         p = self.p
-        self.checker.reset()
+        self.checker.reset(aresetn)
         self.ring.rearm()
         self.cycle = 0
         self.time = 0
-        self.tap = idle_pins(aresetn=0)
+        self.tap = idle_pins(aresetn=aresetn)
         self.ew = EW()
         self.trig_o = 0
         self.fault_o = 0
@@ -133,6 +136,7 @@ class Block:
         self.record = None
         self.cap_sticky = 0
         self.cap_counts = [0] * D.NUM_CAPS
+        self.unplaced = 0
         self.staged = D.default_config(p.HIST_DEPTH)
         self.active = self.staged
         self.commit_state = D.COMMIT_NONE
@@ -195,6 +199,8 @@ class Block:
 
         # E stage: the tap holds the pins of the previous cycle
         res = self.checker.step(self.tap, self.active, self.cycle - 1)
+        if cmd == D.CMD_SYNC:
+            self.checker.sync()  # at the end of the S1 cycle's E cycle
         enabled = res.vector() & self.active.fault_en
         new_ew = EW(res=res, enabled=enabled, time=now, sw_trig=(cmd == D.CMD_SW_TRIGGER),
                     fault_en=self.active.fault_en)
@@ -238,6 +244,10 @@ class Block:
             for k in range(D.NUM_CAPS):
                 if (caps >> k) & 1:
                     self.cap_counts[k] = min(COUNT_MAX, self.cap_counts[k] + 1)
+        if clear:
+            self.unplaced = ew.res.unplaced
+        else:
+            self.unplaced = min(COUNT_MAX, self.unplaced + ew.res.unplaced)
         fault_pin = int(bool(self.sticky & ew.fault_en))
 
         frozen = self.ring.cycle(ew.entry is not None, ew.entry, ew.ring_trig,
@@ -334,8 +344,8 @@ class Block:
 
     # -- register map -------------------------------------------------------------------------
     RO_FIXED = (set(range(0x000, 0x008)) | set(range(0x020, 0x026))
-                | set(range(0x028, 0x02B)) | set(range(0x032, 0x03C)) | {0x03D, 0x03E, 0x03F}
-                | set(range(0x040, 0x040 + D.NUM_FAULTS)))
+                | set(range(0x028, 0x02B)) | {D.REG_UNPLACED} | set(range(0x032, 0x03C))
+                | {0x03D, 0x03E, 0x03F} | set(range(0x040, 0x040 + D.NUM_FAULTS)))
 
     def in_window(self, addr: int) -> bool:
         base = self.p.hist_base
@@ -375,9 +385,11 @@ class Block:
             D.REG_IRQ_ENABLE: self.irq_enable,
             D.REG_IRQ_PENDING: self.irq_pending,
             D.REG_STATUS: (ring.state | self.fault_o << 8 | int(rec is not None) << 9
-                           | int(ring.trig_placed) << 10 | int(chk.lost) << 12
-                           | int(chk.rd_untracked()) << 13 | int(chk.rd_stuck()) << 14
-                           | (self.tap["aresetn"] & 1) << 15),
+                           | int(ring.trig_placed) << 10 | int(chk.lost) << D.STATUS_WR_LOST
+                           | int(chk.rd_untracked()) << D.STATUS_RD_UNTRACKED
+                           | int(chk.rd_stuck()) << D.STATUS_RD_STUCK
+                           | (self.tap["aresetn"] & 1) << D.STATUS_ARESETN
+                           | int(chk.unsync) << D.STATUS_UNSYNC),
             D.REG_HIST_VALID: ring.valid,
             D.REG_HIST_WPTR: ring.wptr,
             D.REG_HIST_TRIG: (ring.trig_index & 0xFFFF) | int(ring.trig_placed) << 31,
@@ -388,6 +400,7 @@ class Block:
             D.REG_COMMIT_STATUS: self.commit_state | self.reason << 8 | self.reject_err << 16,
             D.REG_COMMIT_COUNT: self.land_count,
             D.REG_TRACK: chk.track_word(),
+            D.REG_UNPLACED: self.unplaced,
             D.REG_FAULT_STICKY_LO: self.sticky & MASK32,
             D.REG_FAULT_STICKY_HI: self.sticky >> 32,
             D.REG_FV_INFO: (rec.code | rec.channel << 8 | 1 << 31) if rec else 0,
@@ -417,7 +430,8 @@ class Block:
         wdata &= MASK32
         if addr == D.REG_COMMAND:
             cmd = wdata & 0xF
-            if cmd in (D.CMD_COMMIT, D.CMD_CANCEL, D.CMD_CLEAR, D.CMD_REARM, D.CMD_SW_TRIGGER):
+            if cmd in (D.CMD_COMMIT, D.CMD_CANCEL, D.CMD_CLEAR, D.CMD_REARM, D.CMD_SW_TRIGGER,
+                       D.CMD_SYNC):
                 return 0, ("cmd", cmd)
             return D.WR_BAD_COMMAND, None
         actions = {D.REG_IRQ_ENABLE: "irq_enable", D.REG_IRQ_PENDING: "irq_pending",

@@ -96,6 +96,7 @@ class EResult:
     w_beat: int = 0
     r_beat: int = 0
     strobe: tuple = (0, 0, 0)
+    unplaced: int = 0  # W, B and R handshakes not placed: the trackers were unsynchronised
 
     def vector(self) -> int:
         vec = 0
@@ -116,12 +117,21 @@ class Checker:
         self.reset()
 
     # -- the block's own reset -----------------------------------------------------------------
-    def reset(self):
-        self.prev = idle_pins(aresetn=0)
+    def reset(self, aresetn: int = 0):
+        """rst_ni: no channel waiting, no wait running, trackers empty and unsynchronised.
+        `aresetn` is the pin's ARESETn in the last cycle of the reset, which the tap's ARESETn
+        flop (the one tap control flop without a reset) holds at the release."""
+        self.prev = idle_pins(aresetn)
         self.waiting = [False] * 5
         self.run = [0] * 5
         self.flagged = [False] * 5
+        self.unsync = True
         self._reset_trackers()
+
+    def sync(self):
+        """SYNC at the end of its S1 cycle's E cycle: the interface is declared idle. With the
+        trackers synchronised it does nothing."""
+        self.unsync = False
 
     def _reset_trackers(self):
         self.wr_table = []  # by age, oldest first
@@ -147,6 +157,15 @@ class Checker:
 
     def rd_stuck(self) -> bool:
         return any(count >= UNTRACKED_MAX for count in self.untracked)
+
+    def track_state(self) -> dict:
+        """Every tracker structure, for comparing with the reset values."""
+        return {"wr_table": len(self.wr_table), "order": len(self.order),
+                "burst_beat": self.burst_beat, "early": len(self.early), "lost": self.lost,
+                "saturated": self.counts_saturated, "wr_open": self.wr_open,
+                "w_lead": self.w_lead, "w_mid": self.w_mid, "b_match": self.b_match,
+                "rd_table": len(self.rd_table), "untracked": sum(self.untracked),
+                "r_match": self.r_match}
 
     # -- one E cycle ---------------------------------------------------------------------------
     def step(self, tap: dict, cfg, now: int) -> EResult:
@@ -192,7 +211,21 @@ class Checker:
 
         if in_reset:
             self._reset_trackers()
+            self.unsync = False  # a watched reset seen: nothing can be in flight across it
             return self._contexts(res, tap, None, None)
+
+        if self.unsync:
+            # No beat can be tied to a transaction: nothing taken, matched or faulted; every
+            # W, B and R handshake is counted as unplaced; the trackers stay empty.
+            res.unplaced = int(hs[W]) + int(hs[B]) + int(hs[R])
+            if hs[W]:
+                res.strobe = rules.strobe_summary(tap["w"]["strb"], p.dbb)
+                res.w_early = 1
+            if first[B] or hs[B]:
+                self.b_match = None
+            if first[R] or hs[R]:
+                self.r_match = None
+            return self._contexts(res, tap, (0, 0, 0), (0, (0, 0)))
 
         w_pay = tap["w"]
         res.strobe = rules.strobe_summary(w_pay["strb"], p.dbb) if hs[W] else (0, 0, 0)

@@ -292,6 +292,9 @@ class LegalBus:
         # Channels whose VALID is held low for now (a subordinate that holds back its B or R
         # beats lets the writes or reads in flight pile up); the random draws stay the same.
         self.hold = set()
+        # Channels whose READY is held low for now (a VALID kept waiting, across a reset of the
+        # checker for instance); the random draws stay the same.
+        self.hold_ready = set()
 
     def feed(self):
         rng, man = self.rng, self.manager
@@ -314,6 +317,8 @@ class LegalBus:
         self.manager.drive(pins)
         self.sub.drive(pins, self.cycle)
         self.knobs.valid.update(saved)
+        for key in self.hold_ready:
+            pins[key + "ready"] = 0
         if self.perturb and self.rng.random() < self.perturb:
             self._perturb(pins)
         self.manager.commit(pins)

@@ -26,6 +26,7 @@ include mk/ddr3.mk
 include mk/axi4.mk
 include mk/xtrig.mk
 include mk/xtrig_formal.mk
+include mk/tcomp.mk
 include mk/snap.mk
 include mk/system.mk
 

@@ -27,6 +27,7 @@ include mk/axi4.mk
 include mk/xtrig.mk
 include mk/xtrig_formal.mk
 include mk/tcomp.mk
+include mk/tcomp_formal.mk
 include mk/snap.mk
 include mk/system.mk
 

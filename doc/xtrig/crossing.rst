@@ -115,19 +115,29 @@ Reset
 
 Resets of a port k with PORT_ASYNC[k] set:
 
-* Port domain reset ``prst_n[k]``: a ``cmn_sync`` in port k's clock with D = 1, reset by
-  ``rst_ni`` AND ``port_rst_ni[k]``: it asserts at once with either reset and releases at the
-  second port edge after both are high. It resets every port-k flop: in flops, edge detect,
-  pending kinds and count, the in crossing's source side, the out crossing's destination
-  side, ``port_trig_o``.
+* Port domain reset ``prst_n[k]``: a ``cmn_sync`` in port k's clock, reset by ``rst_ni``
+  AND ``port_rst_ni[k]``, whose D is the release flag ``rel`` below: it asserts at once with
+  either reset and releases at the second port edge after ``rel`` is seen high. It resets
+  every port-k flop: in flops, edge detect, pending kinds and count, the in crossing's source
+  side, the out crossing's destination side, ``port_trig_o``.
+* Release flag ``rel[k]``: a ``clk_i`` flop, reset by ``rst_ni`` AND the first synchronizer
+  of the port-up chain below (so its reset asserts with the port reset and releases on
+  ``clk_i``), set at the first ``clk_i`` edge that finds ``port_up[k]`` low. So the port
+  domain leaves reset only once ``clr`` is in force at the ``clk_i`` end of both crossings,
+  whatever the ratio of the clocks and the width of the reset pulse: the port side can never
+  launch a transfer that the clear then takes as acknowledged unseen. The port domain leaves
+  reset at the earliest at the second port edge after the third ``clk_i`` edge after
+  ``port_rst_ni[k]`` rises.
 * Port up in ``clk_i``: ``cmn_sync`` (D = 1, reset by ``port_rst_ni[k]``) then a second
   ``cmn_sync`` (reset by ``rst_ni``) give ``port_up[k]``, a synchronous level that goes low
   at the second ``clk_i`` edge after ``port_rst_ni[k]`` falls, stays low at least two
   cycles, and rises at the fourth ``clk_i`` edge after it rises (a reset pulse of any width
   is seen). ``clr`` = not ``port_up``: it clears the ``clk_i`` end of both crossings (in:
   destination ``clr``; out: source ``clr`` and ``opend``), discards port k's output requests
-  and arrivals while it is high (:doc:`matrix`), and is STATUS ``PORT_UP``. No ``clk_i`` flop
-  is reset asynchronously by a port reset.
+  and arrivals while it is high (:doc:`matrix`), and is STATUS ``PORT_UP``. The two flops of
+  the first synchronizer and ``rel`` are the only ``clk_i`` flops a port reset resets
+  asynchronously; no ``clk_i`` logic reads them but the second synchronizer and the port's
+  reset synchronizer.
 
 Exactly what happens to an event in flight when ``port_rst_ni[k]`` falls at time t (not on a
 clock edge) while ``clk_i`` and the other ports run:
@@ -148,8 +158,19 @@ output launched into the out crossing (counted in    discarded
 OUT_FIRED) whose ``port_trig_o`` had not risen by t;
 output pending in ``opend``; requests and arrivals
 of port k while ``clr``
+output launched into the out crossing after t and    discarded (counted in OUT_FIRED)
+before ``clr`` rises
 delay timer of port k's output                       cleared while ``clr``
+events of port k after its domain leaves reset       as without a reset: the first launch
+                                                     waits until the in crossing's
+                                                     acknowledge is seen low, after ``clr``
 ==================================================== ========================================
+
+The rows that turn on whether a ``clk_i`` edge falls between two instants are exact in
+simulation, where an edge that coincides with another clock's edge sees the value from before
+it. In silicon an instant within a synchronizer's capture window may go either way, so
+software must not rely on the outcome of an event within a few tens of picoseconds of a
+clock edge at a port reset; either outcome is one of the rows above, never both.
 
 No crossing hangs: after the reset the source of each crossing waits for the destination's
 acknowledge to fall, which it does as soon as the destination has seen the request low; no

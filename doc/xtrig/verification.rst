@@ -60,8 +60,11 @@ file                       content
 ``xtrig_model/port.py``    an async port's domain: in flops, edge detect, the merge with the
                            accounting rule (an event of a kind already pending is merged, else it
                            is delivered by the next launch), the two crossing ends, the
-                           ``port_trig_o`` flop, the port-domain reset synchronizer; the
-                           clk_i port-up synchronizers; ``Event``, ``Transfer`` and ``Pulse``
+                           ``port_trig_o`` flop, the port-domain reset synchronizer (D = the
+                           release flag); the clk_i port-up synchronizers and the release flag
+                           ``rel`` (reset by ``rst_ni`` AND the first port-up synchronizer, set
+                           at a ``clk_i`` edge that finds ``port_up`` low); ``Event``,
+                           ``Transfer`` and ``Pulse``
                            records that follow each event to its map stage and each output to
                            its pulse
 ``xtrig_model/matrix.py``  the clk_i domain: same-clock front ends, the matrix ends of the
@@ -171,13 +174,24 @@ a second fate and a transfer taken twice), and for every port the design's IN_TR
 discards are excluded and the rest must match; after the last reset every new event must be
 delivered or merged (no hang).
 
+Reset table check (``xtrig/tests/reset_table.py``, port and top benches). At each
+``port_rst_ni`` assertion the bench notes from the model the events pending in the front end
+(row: discarded) and a transfer in flight with whether a ``clk_i`` edge lay between its
+launch edge and the reset (rows: delivered once, or never). After the run every event of
+the port must have the fate of its row, and every event in no row must be delivered or
+merged. For a pin held high across a reset, the first event of that kind after the release
+(the edge from the in flop's reset value) must be delivered.
+
 Test list
 ---------
 
 ========================================= =========================================================
 bench / case                              what
 ========================================= =========================================================
-model                                     synchronizer timing and reset values; a transfer valid at
+model                                     synchronizer timing and reset values; the port
+                                          domain leaving a short reset at the second port edge
+                                          after the third clk_i edge after its release, a pin
+                                          held across it delivered (port clocks 500 to 8000 ps); a transfer valid at
                                           the second destination edge, one valid cycle, ready
                                           low in a clear cycle; the merge rule and its
                                           saturation; same-clock latency N+2; async latency
@@ -205,7 +219,20 @@ port: random_ratios                       both input sides with random trains, b
 port: merge_saturation                    a 128:1 port clock with both kinds pulsing: the merged
                                           count reaches 255 and stays there
 port: resets_in_operation                 port_rst_ni pulses of 1 to 12 port cycles and rst_ni
-                                          pulses during traffic: prst_no, port_up_o, every output
+                                          pulses during traffic: prst_no, port_up_o, every output;
+                                          the reset table check
+port: reset_held_pin                      a pin (trig and fault in turn) held high across a
+                                          port_rst_ni pulse of 100, 1000, 3000 and 4000 ps at
+                                          1, 650, 1300 and 1950 ps after a clk_i edge, port
+                                          clocks 500, 1000, 4000 and 8000 ps (64 resets): the
+                                          event when the domain leaves reset is delivered
+                                          exactly once (model and design), prst_no and
+                                          port_up_o in lockstep
+port: reset_pulse_sweep                   40 pulses each at 8000 and 500 ps port clocks (1:4,
+                                          4:1), widths 50 ps to 20 ns log-uniform, random phase,
+                                          during traffic, every other one with a pin held high
+                                          across it: the reset table check, and the design's
+                                          deliveries and merges equal the model's
 top: random_ends / between / drift        random maps, trains on every port, external input
                                           changes and glitches, SW_PULSE; the log re-armed, frozen
                                           and read back entry by entry five times or more; latency
@@ -244,7 +271,16 @@ top: port_reset_in_operation              48 resets of the async ports (3 clk_i 
                                           transfer seen by the first synchronizer flop, an output
                                           pending, a delay running, a pulse high
 top: port_reset_short_pulse               the same with pulses of 1 to 5 port cycles, some
-                                          between two clk_i edges (a simulation of its own)
+                                          between two clk_i edges (a simulation of its own);
+                                          both with the reset table check
+top: port_reset_held_pin                  the port bench's held-pin case on the matrix: each
+                                          async port at 500, 1000, 4000 and 8000 ps in turn,
+                                          pulses of 100, 1000, 3000 and 4000 ps; one event
+                                          delivered after each, the model's IN_COUNT one up and
+                                          the design's IN_COUNT read equal to it; then 24 random
+                                          pulses (50 ps to 20 ns, random phase) at 4:1 and 1:4
+                                          during traffic, half with a pin held high: the reset
+                                          table check and the counters (default and p2c8)
 top: matrix_reset_in_operation            rst_ni at random times during traffic, pins high at
                                           the release; accounting after it
 top: merge_saturation                     async ports at 16 ps (128:1, beyond the targeted
@@ -293,21 +329,32 @@ with its reason in its bench's ``KNOWN_FAILURES``. None at the last run.
 Last run
 --------
 
-``make test-xtrig`` from empty build folders, two build jobs, on a shared machine at a load
-of about 6: 58 passed (model 10, cdc 8, port 3, top 37: default 14 and the second-seed
-power-up, p2c8 14, p16c1 8), no known failure, 2 minutes 22 seconds (the five builds take
-most of it; 2 minutes 52 seconds at a load of 10). Every latency of an idle path was within
-the target and within the specification's own bound; the largest share of the target was
-0.89 (an event from a 4:1 port to a 4:1 port, 8,032 of 9,012 ps). Same-clock to same-clock
-latency was 2 ``clk_i`` cycles on every event. Every event of every random case was
-delivered or merged, and the design's counters of every port added up to the events; in the
-port reset cases the events the reset table discards were the only ones not counted. The
-cover points were full in the default and p2c8 builds. Of the 40 COMMITs under traffic, 38
-(default), 29 (p2c8) and 40 (p16c1) landed next to a port event.
+``python -m pytest -q common/tests/cdc xtrig/tests`` from empty build folders, two build
+jobs, on a shared machine at a load of about 3 to 9: 63 passed (model 11, cdc 8, port 5, top
+39: default 15 and the second-seed power-up, p2c8 15, p16c1 8), no known failure, 3 minutes
+8 seconds (the five builds take most of it; 1 minute 26 seconds with the builds in place).
+The held-pin and sweep cases take about 4 seconds of simulation together. In the port
+bench's reset_held_pin every one of the 64 resets gave exactly one event after it, delivered;
+in reset_pulse_sweep (80 pulses) the reset table rows met were 80 pending events discarded,
+14 transfers in flight delivered and 4 discarded, and every other event was delivered or
+merged. ``make formal-xtrig``: 13 tasks PASS (its properties were not changed for the release
+flag). The new port cases were also run once against the reset bridge as it was before the
+release flag (with the model of that time): reset_held_pin fails at a 500 ps port clock with
+a 100 ps pulse 1 ps after a ``clk_i`` edge (the event after the reset is never delivered nor
+counted), and so does the sweep.
 
-The top cases were also run, outside ``make test``, with three other seed offsets
-(``XTRIG_SEED_OFFSET`` 1 to 3, default and p2c8 builds): no mismatch with the model; at
-offsets 1 and 3 the bin ``top.path`` (async->async, ends) stayed empty, and at offset 1
+In this run, as in the one before the release flag (58 cases), every latency of an idle
+path was within the target and within the specification's own bound; the largest share of
+the target was 0.89 (an event from a 4:1 port to a 4:1 port, 8,032 of 9,012 ps).
+Same-clock to same-clock latency was 2 ``clk_i`` cycles on every event. Every event of every
+random case was delivered or merged, and the design's counters of every port added up to the
+events; in the port reset cases the events the reset table discards were the only ones not
+counted. The cover points were full in the default and p2c8 builds. Of the 40 COMMITs under
+traffic, 38 (default), 29 (p2c8) and 40 (p16c1) landed next to a port event.
+
+Before the release flag, the top cases were also run, outside ``make test``, with three
+other seed offsets (``XTRIG_SEED_OFFSET`` 1 to 3, default and p2c8 builds): no mismatch
+with the model; at offsets 1 and 3 the bin ``top.path`` (async->async, ends) stayed empty, and at offset 1
 ``commit_under_traffic`` had fewer output pulses than its floor at the time (20, now 10).
 
 Not run

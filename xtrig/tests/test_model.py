@@ -260,3 +260,35 @@ def test_validation_reasons():
     assert D.validate(p, bad) == D.R_CHANNEL_RANGE  # the lowest reason
     bad.gate = 0
     assert D.validate(p, bad) == D.R_LOG_FREEZE_RANGE
+
+
+def test_port_reset_release_flag():
+    """A port reset shorter than any period: the port domain leaves reset at the second port
+    edge after the third clk_i edge after port_rst_ni rises (the release flag rises at that
+    clk_i edge, with port_up still low), and a pin held high across it is delivered once."""
+    for period in (500, 1000, 4000, 8000):
+        run = Runner(periods={2: period, 3: period})
+        port = run.m.ports[2]
+        port.pins = [1, 0]
+        run.run_clk(30)
+        assert run.m.in_trig[2] == 1
+        run.m.port_rst_assert(2)
+        run.m.port_rst_release(2)
+        clk_rises = []
+        released = None
+        while released is None:
+            edge = run.step()
+            if edge.level == 1 and edge.name == "clk":
+                clk_rises.append(edge.time)
+                up = run.m.port_up[2]
+                assert up.rel == int(len(clk_rises) >= 3), (period, len(clk_rises))
+                # port_up: low from the second clk_i edge after the fall, up at the fourth.
+                if len(clk_rises) in (2, 3, 4):
+                    assert up.up.q == int(len(clk_rises) == 4), (period, len(clk_rises))
+            if edge.level == 1 and edge.name == "p2" and port.prst.q:
+                released = edge.time
+        after = [t for t in run.timeline.clocks["p2"].rises if t > clk_rises[2]]
+        assert released == after[1], (period, released, after[:2])
+        run.run_clk(40)
+        assert run.m.in_trig[2] == 2, period
+        assert [ev.fate for ev in port.events] == ["delivered", "delivered"]

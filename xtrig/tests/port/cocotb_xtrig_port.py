@@ -12,6 +12,7 @@ from cocotb.triggers import Timer
 
 from cdc_bench import EventTrain, Mismatch, MultiClockBench, write_figures
 from cdc_clocks import DriftClock, FixedClock, Timeline
+from reset_table import ResetTable
 from xtrig_model.units import PortUnitModel
 
 CLK_PERIOD = 2000
@@ -41,12 +42,17 @@ class PortEnv:
         self.rst_release = None
         self.port_rst_release = None
         self.port_seen = False
+        self.hold = [None, None]  # trig, fault of port a forced to a level (None: the train)
+        self.table = ResetTable(self.timeline, self.model.port)
+        self.pulse_hold = None  # (kind, case) of a pin held high across the current pulse
         self.bench.on_rise["clk"] = self._clk_rise
         self.bench.on_fall["clk"] = self._clk_fall
         self.bench.on_rise["p"] = self._p_rise
         self.bench.on_fall["p"] = self._p_fall
         self.bench.on_event["port_rst"] = lambda t, cycles: self.port_reset_now(cycles)
         self.bench.on_event["rst"] = lambda t, cycles: self.reset_now(cycles)
+        self.bench.on_event["prst_pulse"] = lambda t, width: self.port_pulse_now(t, width)
+        self.bench.on_event["prst_up"] = lambda t, _: self.port_pulse_end()
 
     def error(self, message: str):
         if len(self.errors) < 10:
@@ -75,9 +81,24 @@ class PortEnv:
         self.rst_release = self.bench.rise_count["clk"] + cycles
 
     def port_reset_now(self, cycles: int):
+        self.table.at_assert(self.bench.now)
         self.dut.port_rst_ni.value = 0
         self.model.m.port_rst_assert(0)
         self.port_rst_release = self.bench.rise_count["p"] + cycles
+
+    def port_pulse_now(self, time: int, width: int):
+        """port_rst_ni low now for `width` ps (released at that time, on no clock edge)."""
+        self.table.at_assert(time)
+        self.dut.port_rst_ni.value = 0
+        self.model.m.port_rst_assert(0)
+        self.timeline.add_event(time + width, "prst_up")
+
+    def port_pulse_end(self):
+        self.dut.port_rst_ni.value = 1
+        self.model.m.port_rst_release(0)
+        if self.pulse_hold is not None:
+            self.table.hold_across(*self.pulse_hold)
+        self.pulse_hold = None
 
     # -- clk_i ------------------------------------------------------------------------------
     def _clk_rise(self, time: int):
@@ -146,6 +167,7 @@ class PortEnv:
             self.error(f"{time} ps: trig_a_o/prst_no {got}, model {want}")
         self.observed["pulses_a"] += got[0]
         self.model.m.port_edge(0, time)
+        self.table.after_port_edge(time)
 
     def _p_fall(self, time: int):
         dut = self.dut
@@ -155,6 +177,8 @@ class PortEnv:
             self.model.m.port_rst_release(0)
             self.port_rst_release = None
         trig, fault = self.trains_a[0].next(), self.trains_a[1].next()
+        trig = trig if self.hold[0] is None else self.hold[0]
+        fault = fault if self.hold[1] is None else self.hold[1]
         dut.trig_a_i.value = trig
         dut.fault_a_i.value = fault
         self.model.port.pins = [trig, fault]
@@ -278,6 +302,7 @@ async def resets_in_operation(dut):
         await env.bench.run_for("clk", 40)
         await env.drain()
         env.check(name, resets=True)
+        env.table.check(name)
         before = len(env.model.port.events)
         env.traffic(True)
         await env.bench.run_for("clk", 300)
@@ -286,3 +311,141 @@ async def resets_in_operation(dut):
         if not late or any(ev.fate not in ("delivered", "merged") for ev in late):
             raise Mismatch(f"{name}: events after the last reset not all delivered or merged")
         env.check(name, resets=True)
+
+
+# -- a pin held high across a short port reset --------------------------------------------------
+HELD_PERIODS = (500, 1000, 4000, 8000)  # 4:1, 2:1, 1:2, 1:4 against clk_i's 2000 ps
+HELD_WIDTHS = (100, 1000, 3000, 4000)  # ps
+HELD_PHASES = (1, 650, 1300, 1950)  # ps after a clk_i rising edge
+
+
+async def at_clk_rise(env: PortEnv):
+    """Run until just after the next rising edge of clk_i; returns its time."""
+    count = env.bench.rise_count["clk"]
+    await env.bench.run_until(lambda: env.bench.rise_count["clk"] > count, limit_edges=100)
+    return env.timeline.clocks["clk"].rises[-1]
+
+
+async def pulse(env: PortEnv, width: int, phase: int, hold_kind=None, case: str = ""):
+    """One port_rst_ni pulse of `width` ps, `phase` ps after a clk_i rising edge, with pin
+    `hold_kind` (or none) held high across it; returns when the port is up again and the
+    domain out of reset."""
+    rise = await at_clk_rise(env)
+    env.pulse_hold = None if hold_kind is None else (hold_kind, case)
+    env.timeline.add_event(rise + phase, "prst_pulse", width)
+    await env.bench.run_until(lambda: env.bench.now > rise + phase + width, limit_edges=2000)
+    if not await env.bench.run_until(lambda: env.model.prst_n() and env.model.port_up(),
+                                     limit_edges=2000, must=False):
+        raise Mismatch(f"{case}: the port is not up again")
+
+
+async def held_one(env: PortEnv, kind: int, width: int, phase: int, case: str):
+    """The review's case: the pin high (its event delivered, the crossing idle), a pulse, and
+    exactly one event after it, delivered; the design shows exactly the model's deliveries."""
+    port = env.model.port
+    rise = len(port.events)
+    env.hold[kind] = 1
+    if not await env.bench.run_until(lambda: len(port.events) > rise
+                                     and port.events[-1].fate is not None and env.idle(),
+                                     limit_edges=20_000, must=False):
+        raise Mismatch(f"the pin's event before the reset not delivered: "
+                       f"{[(ev.kind, ev.fate) for ev in port.events[rise:]]}")
+    before = len(port.events)
+    shown = env.observed["delivered_a"] + env.observed["merged_a"]
+    await pulse(env, width, phase, kind, case)
+    if not await env.bench.run_until(lambda: len(port.events) > before and env.idle()
+                                     and port.events[-1].fate is not None,
+                                     limit_edges=20_000, must=False):
+        raise Mismatch(f"no event delivered after the reset: "
+                       f"{[(ev.kind, ev.fate) for ev in port.events[before:]]}")
+    await env.bench.run_for("clk", 4)
+    new = port.events[before:]
+    if len(new) != 1 or new[0].kind != kind or new[0].fate != "delivered":
+        raise Mismatch(f"{case}: model events after the reset "
+                       f"{[(ev.kind, ev.fate) for ev in new]}, one delivered expected")
+    got = env.observed["delivered_a"] + env.observed["merged_a"] - shown
+    if got != 1:
+        raise Mismatch(f"{case}: the design delivered {got} events after the reset, the model 1")
+    env.hold[kind] = 0
+    await env.bench.run_for("clk", 3)
+    if env.errors:
+        raise Mismatch(f"{case}: {len(env.errors)} mismatches, first: {env.errors[0]}")
+
+
+@cocotb.test()
+async def reset_held_pin(dut):
+    """A pin held high across a short port reset (port clocks 500, 1000, 4000 and 8000 ps,
+    pulses of 100, 1000, 3000 and 4000 ps at four phases against clk_i): the event when the
+    domain leaves reset is delivered exactly once, in lockstep with the model."""
+    figures = {}
+    for index, period in enumerate(HELD_PERIODS):
+        env = await start(dut, FixedClock("p", period, 311 + 97 * index), 70 + index)
+        env.traffic(False)
+        # Both pins low (whatever the trains were doing), the crossing idle.
+        env.hold = [0, 0]
+        await env.bench.run_for("p", 4)
+        await env.bench.run_until(env.idle, limit_edges=20_000)
+        count = 0
+        for width in HELD_WIDTHS:
+            for step, phase in enumerate(HELD_PHASES):
+                kind = (step + index) % 2
+                case = (f"port {period} ps, pulse {width} ps at +{phase} ps, "
+                        f"{('trig', 'fault')[kind]} held")
+                try:
+                    await held_one(env, kind, width, phase, case)
+                except Mismatch as exc:
+                    raise Mismatch(f"{case}: {exc}") from None
+                count += 1
+        fates = env.table.check(f"reset_held_pin {period} ps")
+        figures[str(period)] = {"resets": count, **fates}
+    dut._log.info("%s", figures)
+    if FIGURES:
+        write_figures(FIGURES, {"reset_held_pin": figures})
+
+
+@cocotb.test()
+async def reset_pulse_sweep(dut):
+    """Random port reset pulses (50 ps to 20 ns, log-uniform, at a random phase against
+    clk_i) during traffic at 1:4 and 4:1, half of them with a pin held high across: every
+    event has the fate of its row of the reset table, the held pin's event is delivered, and
+    the design's deliveries and merges add up to the model's."""
+    figures = {}
+    for index, period in enumerate((8000, 500)):
+        env = await start(dut, FixedClock("p", period, 517 + 131 * index), 80 + index)
+        rng = env.rng
+        env.traffic(True)
+        for step in range(40):
+            await env.bench.run_for("clk", rng.randint(3, 40))
+            width = int(50 * 400 ** rng.random())
+            phase = rng.randint(1, CLK_PERIOD - 1)
+            kind = rng.randint(0, 1) if step % 2 else None
+            case = f"port {period} ps, reset {step}: {width} ps at +{phase} ps"
+            if kind is not None:
+                env.hold[kind] = 1
+                await env.bench.run_for("p", rng.randint(0, 6))
+            await pulse(env, width, phase, kind, case)
+            if kind is not None:
+                port = env.model.port
+                since = env.table.held[-1][1]
+
+                def held_event_fated():
+                    after = [ev for ev in port.events[since:] if ev.kind == kind]
+                    return bool(after) and after[0].fate is not None
+
+                if not await env.bench.run_until(held_event_fated, limit_edges=20_000,
+                                                 must=False):
+                    raise Mismatch(f"{case}: the held pin's event never delivered")
+                await env.bench.run_for("p", rng.randint(0, 6))
+                env.hold[kind] = None
+        await env.drain()
+        fates = env.table.check(f"reset_pulse_sweep {period} ps")
+        env.check(f"reset_pulse_sweep {period} ps", resets=True)
+        shown = env.observed["delivered_a"] + env.observed["merged_a"]
+        counted = fates.get("delivered", 0) + fates.get("merged", 0)
+        if shown != counted:
+            raise Mismatch(f"reset_pulse_sweep {period} ps: the design shows {shown} events "
+                           f"delivered or merged, the model {counted}")
+        figures[str(period)] = {"resets": 40, **fates, **env.table.rows}
+    dut._log.info("%s", figures)
+    if FIGURES:
+        write_figures(FIGURES, {"reset_pulse_sweep": figures})

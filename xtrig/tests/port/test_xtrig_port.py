@@ -14,7 +14,8 @@ COMMON = HERE.parent.parent.parent / "common"
 UNITS = ["cmn_pkg.sv", "cmn_sync.sv", "cmn_hs_cross.sv"]
 XTRIG = ["xtrig_pkg.sv", "xtrig_port_rst.sv", "xtrig_evt_merge.sv", "xtrig_port_in.sv",
          "xtrig_out.sv"]
-CASES = ["random_ratios", "merge_saturation", "resets_in_operation"]
+CASES = ["random_ratios", "merge_saturation", "resets_in_operation", "reset_held_pin",
+         "reset_pulse_sweep"]
 # Cases that fail against the specification: case -> reason.
 KNOWN_FAILURES = {}
 SEED = 5
@@ -56,3 +57,10 @@ def test_port(case, capsys):
                  f"{v.get('merged', 0)} merged" for name, v in fig["random_ratios"].items()]
         with capsys.disabled():
             print("\n[make test] xtrig port bench, random_ratios: " + "; ".join(parts))
+    if case in ("reset_held_pin", "reset_pulse_sweep"):
+        fig = (result["figures"] or {}).get(case)
+        assert fig, f"{case} wrote no figures"
+        parts = [f"port clock {period} ps: " + ", ".join(f"{k} {v}" for k, v in sorted(row.items()))
+                 for period, row in fig.items()]
+        with capsys.disabled():
+            print(f"\n[make test] xtrig port bench, {case}: " + "; ".join(parts))

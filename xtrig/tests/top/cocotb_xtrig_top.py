@@ -572,6 +572,8 @@ async def port_resets(dut, seed: int, short: bool):
                            f"design counts {rtl}")
         if k not in env.port_clock and counted != len(events):
             raise Mismatch(f"port reset: same-clock port {k} lost events")
+    for k in ASYNC_PORTS:
+        env.tables[k].check(f"port reset: port {k}")
     sample_fates(env)
     fates = {}
     for ev in model.all_events():
@@ -598,6 +600,161 @@ async def port_reset_in_operation(dut):
 @cocotb.test()
 async def port_reset_short_pulse(dut):
     await port_resets(dut, 207, short=True)
+
+
+# -- a pin held high across a short port reset ----------------------------------------------------
+HELD_PERIODS = (500, 1000, 4000, 8000)  # 4:1, 2:1, 1:2, 1:4 against clk_i's 2000 ps
+HELD_WIDTHS = (100, 1000, 3000, 4000)  # ps
+HELD_PHASES = (1, 650, 1300, 1950)  # ps after a clk_i rising edge
+
+
+async def port_pulse(env: TopEnv, k: int, width: int, phase: int, held=None):
+    """port_rst_ni[k] low for `width` ps from `phase` ps after the next clk_i rising edge;
+    returns when port k is up again and its domain out of reset."""
+    count = env.bench.rise_count["clk"]
+    await env.bench.run_until(lambda: env.bench.rise_count["clk"] > count, limit_edges=200)
+    rise = env.timeline.clocks["clk"].rises[-1]
+    env.timeline.add_event(rise + phase, "port_pulse", (k, width, held))
+    await env.bench.run_until(lambda: env.bench.now > rise + phase + width, limit_edges=5000)
+    port = env.model.ports[k]
+    if not await env.bench.run_until(lambda: port.prst.q and env.model.up(k),
+                                     limit_edges=5000, must=False):
+        raise Mismatch(f"port {k} not up again after a {width} ps reset")
+
+
+def in_count(model, k: int) -> int:
+    return model.in_trig[k] + model.in_fault[k] + model.in_merged[k]
+
+
+async def held_pin_top(env: TopEnv, k: int, kind: int, width: int, phase: int, case: str):
+    """The pin high, its event delivered and the crossings idle; a pulse; exactly one event
+    after it, delivered once: the model's IN_COUNT grows by one and the design's IN_COUNT
+    read equals the model's."""
+    model = env.model
+    port = model.ports[k]
+    rise = len(port.events)
+    env.hold[k][kind] = 1
+    if not await env.bench.run_until(lambda: len(port.events) > rise and port.events[-1].fate
+                                     and env.idle_crossings(), limit_edges=50_000, must=False):
+        raise Mismatch(f"{case}: the pin's event before the reset not delivered")
+    before = len(port.events)
+    counted = in_count(model, k)
+    await port_pulse(env, k, width, phase, (kind, case))
+    if not await env.bench.run_until(lambda: len(port.events) > before and port.events[-1].fate
+                                     and env.idle_crossings(), limit_edges=50_000, must=False):
+        raise Mismatch(f"{case}: no event delivered after the reset: "
+                       f"{[(ev.kind, ev.fate) for ev in port.events[before:]]}")
+    await env.cycles(4)
+    new = port.events[before:]
+    if len(new) != 1 or new[0].kind != kind or new[0].fate != "delivered":
+        raise Mismatch(f"{case}: model events after the reset "
+                       f"{[(ev.kind, ev.fate) for ev in new]}, one delivered expected")
+    if in_count(model, k) != counted + 1:
+        raise Mismatch(f"{case}: the model counts {in_count(model, k) - counted} events")
+    word, _ = await env.read(D.REG_IN_COUNT0 + k)
+    want = model.in_trig[k] | (model.in_fault[k] << 16)
+    if word != want:
+        raise Mismatch(f"{case}: IN_COUNT {word:#x}, model {want:#x}")
+    env.hold[k][kind] = 0
+    await env.cycles(3)
+    if env.errors:
+        raise Mismatch(f"{case}: {len(env.errors)} mismatches, first: {env.errors[0]}")
+
+
+def held_config(p: D.Params) -> D.Config:
+    """Both kinds of every async port to channel 0, and channel 0 to every output."""
+    cfg = D.reset_config(p)
+    for k in ASYNC_PORTS:
+        route(cfg, k, 0, [], D.KIND_TRIG)
+        route(cfg, k, 0, [], D.KIND_FAULT)
+    for o in p.outputs():
+        cfg.out_map[o] |= 1
+    return cfg
+
+
+@cocotb.test()
+async def port_reset_held_pin(dut):
+    """A pin of an async port held high across a short port reset: port clocks 500, 1000,
+    4000 and 8000 ps, pulses of 100, 1000, 3000 and 4000 ps at several phases against clk_i;
+    the event when the domain leaves reset is delivered exactly once (model, IN_COUNT and
+    every output in lockstep); then random pulses (50 ps to 20 ns, random phase) during
+    traffic at 1:4 and 4:1, half of them with a pin held high: every event has the fate its
+    row of the reset table gives, and the design's counters add up."""
+    p = PARAMS
+    if not ASYNC_PORTS:
+        return
+    resets = 0
+    fates = {}
+    for set_index in range(len(HELD_PERIODS)):
+        clocks = {k: ("fixed", HELD_PERIODS[(set_index + i) % len(HELD_PERIODS)])
+                  for i, k in enumerate(ASYNC_PORTS)}
+        env = await start(dut, clocks, 220 + set_index)
+        await env.commit(held_config(p))
+        env.hold = {k: [0, 0] for k in ASYNC_PORTS}
+        await env.cycles(8)
+        await env.bench.run_until(env.idle_crossings, limit_edges=50_000)
+        for w_index, width in enumerate(HELD_WIDTHS):
+            for i, k in enumerate(ASYNC_PORTS):
+                kind = (w_index + i + set_index) % 2
+                phase = HELD_PHASES[(w_index + i + set_index) % len(HELD_PHASES)]
+                case = (f"port {k} at {clocks[k][1]} ps, pulse {width} ps at +{phase} ps, "
+                        f"{('trig', 'fault')[kind]} held")
+                await held_pin_top(env, k, kind, width, phase, case)
+                resets += 1
+        env.check("port_reset_held_pin")
+        for k in ASYNC_PORTS:
+            for fate, count in env.tables[k].check(f"port_reset_held_pin port {k}").items():
+                fates[fate] = fates.get(fate, 0) + count
+    # Random sweep at 4:1 and 1:4.
+    sweeps = 2 if len(ASYNC_PORTS) == 1 else 1
+    for sweep in range(sweeps):
+        rng = random.Random(seed_of(230 + sweep))
+        clocks = {k: ("fixed", (500, 8000)[(i + sweep) % 2]) for i, k in enumerate(ASYNC_PORTS)}
+        env = await start(dut, clocks, 230 + sweep)
+        await env.commit(random_config(p, rng))
+        env.traffic(True)
+        env.hold = {k: [None, None] for k in ASYNC_PORTS}
+        for step in range(24):
+            await env.cycles(rng.randint(3, 30))
+            k = rng.choice(ASYNC_PORTS)
+            width = int(50 * 400 ** rng.random())
+            phase = rng.randint(1, CLK_PERIOD - 1)
+            kind = rng.randint(0, 1) if step % 2 else None
+            case = f"sweep port {k} at {clocks[k][1]} ps, {width} ps at +{phase} ps"
+            if kind is not None:
+                env.hold[k][kind] = 1
+                await env.bench.run_for(f"p{k}", rng.randint(0, 6))
+            await port_pulse(env, k, width, phase, None if kind is None else (kind, case))
+            if kind is not None:
+                port = env.model.ports[k]
+                since = env.tables[k].held[-1][1]
+
+                def held_event_fated():
+                    after = [ev for ev in port.events[since:] if ev.kind == kind]
+                    return bool(after) and after[0].fate is not None
+
+                if not await env.bench.run_until(held_event_fated, limit_edges=50_000,
+                                                 must=False):
+                    raise Mismatch(f"{case}: the held pin's event never delivered")
+                await env.bench.run_for(f"p{k}", rng.randint(0, 6))
+                env.hold[k][kind] = None
+            resets += 1
+        await env.drain()
+        counters = await env.read_counters()
+        env.check("port_reset_held_pin, sweep")
+        for k in range(p.PORTS):
+            events = [ev for ev in env.model.all_events() if ev.port == k]
+            counted = sum(1 for ev in events if ev.fate in ("delivered", "merged"))
+            rtl = counters["in_trig"][k] + counters["in_fault"][k] + counters["in_merged"][k]
+            if rtl != counted:
+                raise Mismatch(f"sweep: port {k}: {counted} events delivered or merged, the "
+                               f"design counts {rtl}")
+            if k in env.tables:
+                for fate, count in env.tables[k].check(f"sweep port {k}").items():
+                    fates[fate] = fates.get(fate, 0) + count
+            elif counted != len(events):
+                raise Mismatch(f"sweep: same-clock port {k} lost events")
+    figures("port_reset_held_pin", env, {"fates": fates, "resets": resets})
 
 
 @cocotb.test()

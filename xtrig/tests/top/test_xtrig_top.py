@@ -22,7 +22,7 @@ RANDOM = ["random_ends", "random_between", "random_drift"]
 FULL = RANDOM + ["identification_and_registers", "sw_pulses_and_ext_inputs",
                  "commit_under_traffic", "delays_and_oneshot", "log_freeze_and_full",
                  "commit_validation", "port_reset_in_operation", "matrix_reset_in_operation",
-                 "merge_saturation", "cover_points"]
+                 "port_reset_held_pin", "merge_saturation", "cover_points"]
 # The widest build runs a shorter list: eight port clocks make its simulation the slowest.
 WIDE = ["random_drift", "identification_and_registers", "commit_under_traffic",
         "delays_and_oneshot", "log_freeze_and_full", "commit_validation",
@@ -91,7 +91,7 @@ def _params():
 def test_top(build, case, capsys):
     result = outcome(build, tests=[case] if case in ALONE else None)
     cmn_runner.check_outcome(result, case)
-    if case in ("port_reset_in_operation", "port_reset_short_pulse"):
+    if case in ("port_reset_in_operation", "port_reset_short_pulse", "port_reset_held_pin"):
         fig = result["figures"].get(case)
         assert fig, f"{case} wrote no figures"
         fates = fig["fates"]

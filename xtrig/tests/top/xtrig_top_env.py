@@ -11,6 +11,7 @@ from cocotb.triggers import Timer
 
 from cdc_bench import EventTrain, Mismatch, MultiClockBench
 from cdc_clocks import DriftClock, FixedClock, Timeline, ratio_name
+from reset_table import ResetTable
 from xtrig_model import defs as D
 from xtrig_model.matrix import Access, Matrix
 
@@ -113,6 +114,9 @@ class TopEnv:
         self.pulses_seen = 0
         self.compare = False
         self.port_seen = set()
+        # Pins of a port forced to a level: port -> [trig, fault], None for the train's.
+        self.hold = {}
+        self.tables = {k: ResetTable(self.timeline, port) for k, port in self.model.ports.items()}
         self.bench.on_rise["clk"] = self._clk_rise
         self.bench.on_fall["clk"] = self._clk_fall
         for k in self.port_clock:
@@ -121,6 +125,8 @@ class TopEnv:
         self.bench.on_event["ext"] = self._ext_event
         self.bench.on_event["port_rst"] = lambda t, payload: self.port_reset_now(*payload)
         self.bench.on_event["rst"] = lambda t, cycles: self.matrix_reset_now(cycles)
+        self.bench.on_event["port_pulse"] = lambda t, payload: self.port_pulse_now(t, *payload)
+        self.bench.on_event["port_pulse_up"] = lambda t, payload: self.port_pulse_end(*payload)
 
     def error(self, message: str):
         if len(self.errors) < 12:
@@ -172,11 +178,29 @@ class TopEnv:
 
     def port_reset_now(self, k: int, cycles: int):
         """port_rst_ni[k] low now, released at a falling edge of its clock after `cycles`."""
+        if k in self.tables:
+            self.tables[k].at_assert(self.bench.now)
         self.port_rst &= ~(1 << k)
         self.dut.port_rst_ni.value = self.port_rst
         if k in self.model.ports:
             self.model.port_rst_assert(k)
         self.port_rst_release[k] = self.bench.rise_count[f"p{k}"] + cycles
+
+    def port_pulse_now(self, time: int, k: int, width: int, held=None):
+        """port_rst_ni[k] low now for `width` ps, released at that time (on no clock edge);
+        `held`: (kind, case) of a pin held high across it."""
+        self.tables[k].at_assert(time)
+        self.port_rst &= ~(1 << k)
+        self.dut.port_rst_ni.value = self.port_rst
+        self.model.port_rst_assert(k)
+        self.timeline.add_event(time + width, "port_pulse_up", (k, held))
+
+    def port_pulse_end(self, k: int, held):
+        self.port_rst |= 1 << k
+        self.dut.port_rst_ni.value = self.port_rst
+        self.model.port_rst_release(k)
+        if held is not None:
+            self.tables[k].hold_across(*held)
 
     # -- clk_i ------------------------------------------------------------------------------------
     def _clk_rise(self, time: int):
@@ -262,6 +286,9 @@ class TopEnv:
         else:
             trig = self.trains[k][0].next()
             fault = self.trains[k][1].next()
+        forced = self.hold.get(k, (None, None))
+        trig = trig if forced[0] is None else forced[0]
+        fault = fault if forced[1] is None else forced[1]
         changed = (trig, fault) != (self.pin_trig[k], self.pin_fault[k])
         self.pin_trig[k] = trig
         self.pin_fault[k] = fault
@@ -291,6 +318,7 @@ class TopEnv:
             if bit and want:
                 self._pulse(port.trig_token, k, port.rises[-1])
         model.port_edge(k, time)
+        self.tables[k].after_port_edge(time)
 
     def _port_fall(self, k: int, time: int):
         if k in self.port_rst_release and \

@@ -136,7 +136,7 @@ class Matrix:
         for k, port in self.ports.items():
             port.cross_in.dst_reset()
             port.cross_out.src_reset()
-            self.port_up[k].up.reset()
+            self.port_up[k].reset_up()
 
     def _clear_counters(self):
         """Per-port and per-output counters and first-event times (reset, CLEAR)."""
@@ -179,7 +179,7 @@ class Matrix:
         if self.outs[k].timer:
             self._cover("port_reset", "delay_running")
         self.port_rst[k] = 0
-        self.port_up[k].first.reset()
+        self.port_up[k].reset_first()
         port.reset_assert()
 
     def port_rst_release(self, k: int):
@@ -187,7 +187,7 @@ class Matrix:
 
     # -- port domains -----------------------------------------------------------------------------
     def port_edge(self, k: int, time: int):
-        self.ports[k].edge(time, bool(self.rst and self.port_rst[k]))
+        self.ports[k].edge(time, bool(self.rst and self.port_rst[k]), self.port_up[k].rel)
 
     # -- clk_i ------------------------------------------------------------------------------------
     def up(self, k: int) -> int:

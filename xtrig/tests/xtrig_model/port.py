@@ -71,7 +71,7 @@ class PortDomain:
         self.next_ident = next_ident  # callable: a new event identity
         self.cross_in = HsCross()
         self.cross_out = HsCross()
-        self.prst = Sync(0)  # port-domain reset synchronizer, D = 1
+        self.prst = Sync(0)  # port-domain reset synchronizer, D = the release flag rel
         self.pins = [0, 0]  # trig, fault as driven now
         self.rises = [0, 0, 0]
         self.cycle = 0
@@ -107,12 +107,13 @@ class PortDomain:
         self.prst.reset()
         self.reset_flops()
 
-    def edge(self, time: int, resets_high: bool):
-        """Rising edge of port_clk_i[k] at `time`."""
+    def edge(self, time: int, resets_high: bool, release: int = 1):
+        """Rising edge of port_clk_i[k] at `time`; `release`: the clk_i release flag rel as
+        it was just before this edge (the synchronizer's D)."""
         self.rises = self.rises[1:] + [time]
         in_reset = not self.prst.q
         if resets_high:
-            self.prst.edge(1)
+            self.prst.edge(release)
         if in_reset:
             return
         self.cycle += 1
@@ -151,15 +152,33 @@ class PortDomain:
 
 
 class PortUp:
-    """clk_i side of an async port's reset: two synchronizers give port_up."""
+    """clk_i side of an async port's reset: two synchronizers give port_up; the release flag
+    rel, the D of the port-domain reset synchronizer."""
 
     def __init__(self):
         self.first = Sync(0)  # reset by port_rst_ni[k], D = 1
         self.up = Sync(0)  # reset by rst_ni, D = first
+        self.rel = 0  # reset by rst_ni AND first; set at a clk_i edge that finds port_up low
+
+    def reset_first(self):
+        """port_rst_ni[k] fell: the first synchronizer and, through its reset, rel at once."""
+        self.first.reset()
+        self.rel = 0
+
+    def reset_up(self):
+        """rst_ni fell: the second synchronizer and rel at once."""
+        self.up.reset()
+        self.rel = 0
 
     def edge(self, port_rst_high: bool, rst_high: bool):
         first_q = self.first.q
+        up_q = self.up.q
         if rst_high:
             self.up.edge(first_q)
+        # rel's reset (rst_ni AND first) is still asserted at the edge where first rises.
+        if not (rst_high and first_q):
+            self.rel = 0
+        elif not up_q:
+            self.rel = 1
         if port_rst_high:
             self.first.edge(1)

@@ -1,6 +1,7 @@
 // ddr3_cfg: configuration of the DDR3 command-timing checker on the common shadow. Validates
-// the staged copy (a zero limit or an out-of-range mode value names its field); a valid
-// COMMIT lands in its command cycle, since the rules use limits only as thresholds.
+// the staged copy against the standard's encodings, nCK floors and relations, registered with
+// each staged write so that COMMIT decides from a flop; a valid COMMIT lands in its command
+// cycle, since the rules use limits only as thresholds.
 
 module ddr3_cfg
   import cmn_pkg::*;
@@ -47,10 +48,41 @@ module ddr3_cfg
     return nwr inside {5'd5, 5'd6, 5'd7, 5'd8, 5'd10, 5'd12, 5'd14, 5'd16};
   endfunction
 
-  // Lowest failing reason code of a configuration, REASON_NONE when valid.
+  // A CL and CWL pair of one of the standard's speed bins.
+  function automatic logic cl_cwl_ok(logic [4:0] cl, logic [4:0] cwl);
+    logic pair_ok;
+    pair_ok = 1'b0;
+    for (int idx = 0; idx < DDR3_NUM_CWL; idx++) begin
+      if ((cwl == 5'(CWL_MIN + idx)) && (cl >= 5'(CWL_CL_MIN[idx])) &&
+          (cl <= 5'(CWL_CL_MAX[idx]))) begin
+        pair_ok = 1'b1;
+      end
+    end
+    return pair_ok;
+  endfunction
+
+  // Lowest failing reason code of a configuration, REASON_NONE when valid. Checked from the
+  // highest code down, so that the lowest failing one is left.
   function automatic logic [REASON_W-1:0] check_cfg(ddr3_cfg_t cfg);
     logic [REASON_W-1:0] reason;
     reason = REASON_NONE;
+    if (cfg.t_faw < cfg.t_rrd) begin
+      reason = REASON_FAW_BELOW_RRD;
+    end
+    if (cfg.t_xs <= cfg.t_rfc) begin
+      reason = REASON_XS_NOT_ABOVE_RFC;
+    end
+    if ((DT_LIM_W + 1)'(cfg.t_rc) < (DT_LIM_W + 1)'(cfg.t_ras) + (DT_LIM_W + 1)'(cfg.t_rp)) begin
+      reason = REASON_RC_BELOW_RAS_RP;
+    end
+    if (!cl_cwl_ok(cfg.cl, cfg.cwl)) begin
+      reason = REASON_CL_CWL_PAIR_BAD;
+    end
+    for (int pos = DDR3_NUM_FLOORS - 1; pos >= 0; pos--) begin
+      if (ddr3_cfg_limit(cfg, DDR3_FLOOR_IDX[pos]) < 16'(DDR3_FLOOR_NCK[pos])) begin
+        reason = REASON_FLOOR0 + REASON_W'(pos);
+      end
+    end
     if (cfg.t_refi <= DT_REFI_W'(cfg.t_rfc)) begin
       reason = REASON_REFI_BELOW_RFC;
     end
@@ -80,10 +112,21 @@ module ddr3_cfg
     return reason;
   endfunction
 
-  logic      [REASON_W-1:0] staged_reason;
+  // The reason code of the staged copy, registered with every write the shadow accepts (its
+  // own write condition), so that the COMMIT's landing decision starts from a flop.
+  logic      [REASON_W-1:0] staged_reason_q;
+  logic                     staged_write;
   ddr3_cfg_t                staged;
 
-  assign staged_reason = check_cfg(staged);
+  assign staged_write = stg_we_i && !pending_o && !commit_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      staged_reason_q <= REASON_NONE;
+    end else if (staged_write) begin
+      staged_reason_q <= check_cfg(stg_cfg_i);
+    end
+  end
 
   cmn_cfg_shadow #(
       .cfg_t    (ddr3_cfg_t),
@@ -98,8 +141,8 @@ module ddr3_cfg
       .cancel_i       (cancel_i),
       .clear_i        (clear_i),
       .land_en_i      (1'b1),
-      .staged_valid_i (staged_reason == REASON_NONE),
-      .staged_reason_i(staged_reason),
+      .staged_valid_i (staged_reason_q == REASON_NONE),
+      .staged_reason_i(staged_reason_q),
       .staged_o       (staged),
       .active_o       (active_o),
       .state_o        (state_o),
@@ -129,6 +172,9 @@ module ddr3_cfg
   // The reset set is valid, only valid sets become active, and commits never wait.
   a_reset_valid :
   assert property (check_cfg(CfgReset) == REASON_NONE);
+  // The registered reason is always that of the staged copy.
+  a_reason_of_staged :
+  assert property (staged_reason_q == check_cfg(staged));
   a_active_valid :
   assert property (##1 check_cfg(active_o) == REASON_NONE);
   a_never_pending :

@@ -257,11 +257,6 @@ module ddr3_mode
         exec_d.self_ref[rank][slot] = cmd_d_i[slot].self_ref[rank];
       end
     end
-    // Self-refresh after the last slot, as the decoder carries it into the next cycle.
-    for (int rank = 0; rank < RANKS; rank++) begin
-      exec_d.self_ref_end[rank] = exec_d.sre[rank][PHASES-1] ||
-          (exec_d.self_ref[rank][PHASES-1] && !exec_d.cke_rise[rank][PHASES-1]);
-    end
   end
 
   ddr3_mode_t mode_d;
@@ -297,7 +292,6 @@ module ddr3_mode
     base[16] = (DT_CNT_W + 1)'(cfg_i.t_ckesr);
     base[17] = '0;
     for (int slot = 0; slot < PHASES; slot++) begin
-      logic [DT_RCNT_W-1:0] refi9;
       mode_d.lim[slot].rp = minus_slot(base[0], DT_SLOT_W'(slot));
       mode_d.lim[slot].ras = minus_slot(base[1], DT_SLOT_W'(slot));
       mode_d.lim[slot].rc = minus_slot(base[2], DT_SLOT_W'(slot));
@@ -315,11 +309,8 @@ module ddr3_mode
       mode_d.lim[slot].xsdll = minus_slot(base[14], DT_SLOT_W'(slot));
       mode_d.lim[slot].cke = minus_slot(base[15], DT_SLOT_W'(slot));
       mode_d.lim[slot].ckesr = minus_slot(base[16], DT_SLOT_W'(slot));
-      // 9 x tREFI + 1 is the first distance at which the refresh is overdue; at least 10 nCK,
-      // so the slot never takes it below 0.
-      refi9                   = (DT_RCNT_W'(cfg_i.t_refi) << 3) + DT_RCNT_W'(cfg_i.t_refi) +
-          DT_RCNT_W'(1) - DT_RCNT_W'(slot);
-      mode_d.lim[slot].refi9 = refi9;
+      // The refresh debt's clock reloads tREFI at a tick; it counts its own slots.
+      mode_d.lim[slot].refi = cfg_i.t_refi;
     end
 
     rtp_eff = (DT_CNT_W + 1)'(cfg_i.t_rtp);

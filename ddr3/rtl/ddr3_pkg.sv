@@ -100,7 +100,7 @@ package ddr3_pkg;
   localparam int unsigned DF_TXP = 20;
   localparam int unsigned DF_TXS = 21;  // tXS, tXSDLL
   localparam int unsigned DF_TCKE = 22;  // tCKE, tCKESR
-  localparam int unsigned DF_REFRESH_OWED = 23;  // more than 8 refreshes owed
+  localparam int unsigned DF_REFRESH_OWED = 23;  // a ninth refresh postponed
   localparam int unsigned DT_NUM_FAULTS = 24;
   localparam int unsigned DT_CODE_W = 5;
 
@@ -141,7 +141,6 @@ package ddr3_pkg;
   // compares an elapsed-time counter with it directly.
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned DT_CNT_W = 12;  // per-bank and per-rank elapsed-time counters
-  localparam int unsigned DT_RCNT_W = 20;  // refresh gap counter (9 x tREFI)
 
   typedef struct packed {
     bl_mode_e   bl_mode;
@@ -170,7 +169,7 @@ package ddr3_pkg;
     logic [DT_CNT_W-1:0]  xsdll;
     logic [DT_CNT_W-1:0]  cke;
     logic [DT_CNT_W-1:0]  ckesr;
-    logic [DT_RCNT_W-1:0] refi9;   // 9 x tREFI + 1: the first overdue distance
+    logic [DT_REFI_W-1:0] refi;    // tREFI itself (the refresh debt's clock reload)
   } ddr3_lim_t;
 
   // Limits that follow the tracked mode of a rank; where there are two, index 0 has the burst
@@ -216,7 +215,6 @@ package ddr3_pkg;
     logic [DT_MAX_PHASES-1:0][DT_BANKS-1:0] bank_hit;  // one-hot bank address
     // [slot][earlier]: an earlier slot of the cycle addresses the same bank.
     logic [DT_MAX_PHASES-1:0][DT_MAX_PHASES-1:0] same_bank;
-    logic [DT_MAX_RANKS-1:0] self_ref_end;  // in self-refresh after the last slot
   } ddr3_exec_t;
 
   typedef struct packed {

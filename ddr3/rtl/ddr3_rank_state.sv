@@ -1,6 +1,7 @@
 // ddr3_rank_state: per-rank state of stage E: elapsed-time counters since the last four ACTs, RD,
-// WR, REF, MRS, ZQ, CKE change and the refresh gap, and the per-rank timing checks of every slot
-// (tRRD, tFAW, tCCD, tWTR, read-to-write, tRFC, tMRD, tMOD, ZQ, tXP, tXS, tCKE, refresh owed).
+// WR, REF, MRS, ZQ and CKE change, the refresh debt with its tREFI clock, and the per-rank timing
+// checks of every slot (tRRD, tFAW, tCCD, tWTR, read-to-write, tRFC, tMRD, tMOD, ZQ, tXP, tXS,
+// tCKE, refresh owed).
 
 module ddr3_rank_state
   import ddr3_pkg::*;
@@ -25,7 +26,6 @@ module ddr3_rank_state
     input  logic           [PHASES-1:0]                                   cke_rise_i,
     input  logic           [PHASES-1:0]                                   srx_i,
     input  logic           [PHASES-1:0]                                   self_ref_i,
-    input  logic                                                          self_ref_end_i,
     // verilator lint_off UNUSEDSIGNAL
     // A rank reads only the per-rank limits of the cycle.
     input  ddr3_lim_t      [PHASES-1:0]                                   lim_i,
@@ -38,8 +38,12 @@ module ddr3_rank_state
   localparam int unsigned FawDepth = 4;
   localparam logic [DT_CNT_W-1:0] CountMax = '1;
   localparam logic [DT_CNT_W-1:0] CountStep = DT_CNT_W'(PHASES);
-  localparam logic [DT_RCNT_W-1:0] GapMax = '1;
-  localparam logic [DT_RCNT_W-1:0] GapStep = DT_RCNT_W'(PHASES);
+  // Refresh debt: refreshes owed (positive) or pulled in (negative), kept in -8 .. 9. The
+  // standard allows 8 postponed; the step from 8 to 9 is the ninth postponed refresh.
+  localparam int unsigned DebtW = 5;
+  localparam logic signed [DebtW-1:0] DebtMin = -5'sd8;
+  localparam logic signed [DebtW-1:0] DebtLimit = 5'sd8;
+  localparam logic signed [DebtW-1:0] DebtMax = 5'sd9;
 
   // Kind of the latest ZQ command, which selects its limit.
   typedef enum logic [1:0] {
@@ -67,47 +71,56 @@ module ddr3_rank_state
     return next;
   endfunction
 
-  logic      [ FawDepth-1:0][DT_CNT_W-1:0] act_cnt_q;
-  logic      [ FawDepth-1:0][DT_CNT_W-1:0] act_cnt_d;
-  logic      [ DT_CNT_W-1:0]               rd_cnt_q;
-  logic      [ DT_CNT_W-1:0]               rd_cnt_d;
-  logic                                    rd_short_burst_q;
-  logic                                    rd_short_burst_d;
-  logic      [ DT_CNT_W-1:0]               wr_cnt_q;
-  logic      [ DT_CNT_W-1:0]               wr_cnt_d;
-  logic                                    wr_short_burst_q;
-  logic                                    wr_short_burst_d;
-  logic      [ DT_CNT_W-1:0]               ref_cnt_q;
-  logic      [ DT_CNT_W-1:0]               ref_cnt_d;
-  logic      [ DT_CNT_W-1:0]               mrs_cnt_q;
-  logic      [ DT_CNT_W-1:0]               mrs_cnt_d;
-  logic      [ DT_CNT_W-1:0]               zq_cnt_q;
-  logic      [ DT_CNT_W-1:0]               zq_cnt_d;
-  zq_kind_e                                zq_kind_q;
-  zq_kind_e                                zq_kind_d;
-  logic                                    zq_pending_q;  // ZQ initialisation still to come
-  logic                                    zq_pending_d;
-  logic      [ DT_CNT_W-1:0]               cke_cnt_q;
-  logic      [ DT_CNT_W-1:0]               cke_cnt_d;
-  cke_kind_e                               cke_kind_q;
-  cke_kind_e                               cke_kind_d;
-  logic      [DT_RCNT_W-1:0]               gap_cnt_q;
-  logic      [DT_RCNT_W-1:0]               gap_cnt_d;
-  logic                                    armed_q;
-  logic                                    armed_d;
+  logic        [ FawDepth-1:0][DT_CNT_W-1:0] act_cnt_q;
+  logic        [ FawDepth-1:0][DT_CNT_W-1:0] act_cnt_d;
+  logic        [ DT_CNT_W-1:0]               rd_cnt_q;
+  logic        [ DT_CNT_W-1:0]               rd_cnt_d;
+  logic                                      rd_short_burst_q;
+  logic                                      rd_short_burst_d;
+  logic        [ DT_CNT_W-1:0]               wr_cnt_q;
+  logic        [ DT_CNT_W-1:0]               wr_cnt_d;
+  logic                                      wr_short_burst_q;
+  logic                                      wr_short_burst_d;
+  logic        [ DT_CNT_W-1:0]               ref_cnt_q;
+  logic        [ DT_CNT_W-1:0]               ref_cnt_d;
+  logic        [ DT_CNT_W-1:0]               mrs_cnt_q;
+  logic        [ DT_CNT_W-1:0]               mrs_cnt_d;
+  logic        [ DT_CNT_W-1:0]               zq_cnt_q;
+  logic        [ DT_CNT_W-1:0]               zq_cnt_d;
+  zq_kind_e                                  zq_kind_q;
+  zq_kind_e                                  zq_kind_d;
+  logic                                      zq_pending_q;  // ZQ initialisation still to come
+  logic                                      zq_pending_d;
+  logic        [ DT_CNT_W-1:0]               cke_cnt_q;
+  logic        [ DT_CNT_W-1:0]               cke_cnt_d;
+  cke_kind_e                                 cke_kind_q;
+  cke_kind_e                                 cke_kind_d;
+  logic                                      armed_q;  // refresh debt counting
+  logic                                      armed_d;
+  logic signed [    DebtW-1:0]               debt_q;
+  logic signed [    DebtW-1:0]               debt_d;
+  logic                                      debt_limit_q;  // debt_q == 8
+  logic                                      debt_limit_d;
+  logic                                      debt_max_q;  // debt_q == 9
+  logic                                      debt_max_d;
+  logic        [DT_REFI_W-1:0]               refi_left_q;  // counted nCK to the next tick
+  logic        [DT_REFI_W-1:0]               refi_left_d;
+  logic        [   PHASES-1:0]               refi_near_q;  // bit k-1: refi_left_q == k
+  logic        [   PHASES-1:0]               refi_near_d;
 
   // ---------------------------------------------------------------------------------------------
   // Per-slot view of the latest events' attributes
   // ---------------------------------------------------------------------------------------------
-  logic      [     PHASES:0]               rd_short_burst_at;
-  logic      [     PHASES:0]               wr_short_burst_at;
-  zq_kind_e  [     PHASES:0]               zq_kind_at;
-  logic      [     PHASES:0]               zq_pending_at;
-  cke_kind_e [     PHASES:0]               cke_kind_at;
-  logic      [   PHASES-1:0]               zq_event;
-  logic      [   PHASES-1:0]               cke_event;
-  logic      [   PHASES-1:0]               gap_event;
-  logic      [   PHASES-1:0]               gap_start;
+  logic        [     PHASES:0]               rd_short_burst_at;
+  logic        [     PHASES:0]               wr_short_burst_at;
+  zq_kind_e    [     PHASES:0]               zq_kind_at;
+  logic        [     PHASES:0]               zq_pending_at;
+  cke_kind_e   [     PHASES:0]               cke_kind_at;
+  logic        [   PHASES-1:0]               zq_event;
+  logic        [   PHASES-1:0]               cke_event;
+  logic        [   PHASES-1:0]               refi_arm;  // the event that arms the debt
+  logic        [   PHASES-1:0]               refi_tick;  // tREFI of counted nCK elapsed
+  logic        [   PHASES-1:0]               refi_owed;  // the ninth postponed refresh
 
   always_comb begin
     logic      rd_short_burst;
@@ -115,13 +128,11 @@ module ddr3_rank_state
     zq_kind_e  zq_kind;
     logic      zq_pending;
     cke_kind_e cke_kind;
-    logic      armed;
     rd_short_burst = rd_short_burst_q;
     wr_short_burst = wr_short_burst_q;
     zq_kind        = zq_kind_q;
     zq_pending     = zq_pending_q;
     cke_kind       = cke_kind_q;
-    armed          = armed_q;
     for (int slot = 0; slot < PHASES; slot++) begin
       rd_short_burst_at[slot] = rd_short_burst;
       wr_short_burst_at[slot] = wr_short_burst;
@@ -147,13 +158,6 @@ module ddr3_rank_state
       end
       zq_event[slot]  = zqcl_i[slot] || zqcs_i[slot];
       cke_event[slot] = cke_fall_i[slot] || cke_rise_i[slot];
-      gap_event[slot] = ref_i[slot] || srx_i[slot];
-      // A disarmed gap is armed by the first ACT as well: from then on rows hold data that
-      // needs refreshing. An ACT is no refresh, so it never restarts an armed gap.
-      gap_start[slot] = gap_event[slot] || (act_i[slot] && !armed);
-      if (gap_start[slot]) begin
-        armed = 1'b1;
-      end
     end
     rd_short_burst_at[PHASES] = rd_short_burst;
     wr_short_burst_at[PHASES] = wr_short_burst;
@@ -199,19 +203,6 @@ module ddr3_rank_state
     cke_cnt_d        = next_count(cke_cnt_q, cke_event);
     cke_kind_d       = cke_kind_at[PHASES];
 
-    // The refresh gap runs from the latest REF or SRX, or from the ACT that armed it, and
-    // stands still in self-refresh, where the DRAM refreshes itself.
-    gap_cnt_d        = (gap_cnt_q > GapMax - GapStep) ? GapMax : gap_cnt_q + GapStep;
-    if (self_ref_end_i) begin
-      gap_cnt_d = '0;
-    end
-    for (int slot = 0; slot < PHASES; slot++) begin
-      if (gap_start[slot]) begin
-        gap_cnt_d = DT_RCNT_W'(PHASES - slot);
-      end
-    end
-    armed_d = armed_q || (gap_start != '0);
-
     if (dram_rst_i) begin
       act_cnt_d        = {FawDepth{CountMax}};
       rd_cnt_d         = CountMax;
@@ -225,8 +216,6 @@ module ddr3_rank_state
       zq_pending_d     = 1'b1;
       cke_cnt_d        = CountMax;
       cke_kind_d       = CKE_FELL;
-      gap_cnt_d        = '0;
-      armed_d          = 1'b0;
     end
   end
 
@@ -244,8 +233,6 @@ module ddr3_rank_state
       zq_pending_q     <= 1'b0;
       cke_cnt_q        <= CountMax;
       cke_kind_q       <= CKE_FELL;
-      gap_cnt_q        <= '0;
-      armed_q          <= 1'b0;
     end else begin
       act_cnt_q        <= act_cnt_d;
       rd_cnt_q         <= rd_cnt_d;
@@ -259,8 +246,114 @@ module ddr3_rank_state
       zq_pending_q     <= zq_pending_d;
       cke_cnt_q        <= cke_cnt_d;
       cke_kind_q       <= cke_kind_d;
-      gap_cnt_q        <= gap_cnt_d;
-      armed_q          <= armed_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Refresh debt. The tREFI clock counts nCK outside self-refresh from the arming event and
+  // ticks every tREFI of them; each tick makes one more refresh due and each REF pays one, so
+  // the debt counts postponed (and pulled-in) refreshes as the standard defines them. The flags
+  // of the clock and of the debt are precomputed for the next cycle, so that a slot's tick and
+  // fault are a few gates on flops.
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    logic                        armed;
+    logic signed [    DebtW-1:0] debt;
+    int unsigned                 counted;
+    int unsigned                 refs_before;
+    int unsigned                 counted_after;
+    logic                        restart;
+    logic        [DT_REFI_W-1:0] restart_left;
+    armed         = armed_q;
+    debt          = debt_q;
+    counted       = 0;
+    refs_before   = 0;
+    counted_after = 0;
+    restart       = 1'b0;
+    restart_left  = refi_left_q;
+    for (int slot = 0; slot < PHASES; slot++) begin
+      // The first REF, SRX or ACT after a reset arms the debt; an ACT is no refresh and an
+      // armed rank's ACT changes nothing.
+      refi_arm[slot]  = !armed && (ref_i[slot] || srx_i[slot] || act_i[slot]);
+      // A tick needs the clock running since the cycle began: an arming slot is tREFI from
+      // the next tick, more than the rest of its cycle.
+      refi_tick[slot] = 1'b0;
+      if (armed_q && !self_ref_i[slot]) begin
+        // The tick falls on the counted slot that is the refi_left_q-th of the cycle.
+        for (int near = 0; near < PHASES; near++) begin
+          if (counted == near) begin
+            refi_tick[slot] = refi_near_q[near];
+          end
+        end
+        counted = counted + 1;
+      end
+      // The ninth postponed refresh: a tick no REF in its slot pays while the debt, after the
+      // REFs of the slots before it, is 8.
+      refi_owed[slot] = refi_tick[slot] && !ref_i[slot] &&
+          (((refs_before == 0) && debt_limit_q) || ((refs_before == 1) && debt_max_q));
+      // The clock restarts at a tick or at the arming slot: tREFI less the counted slots left
+      // in the cycle.
+      if (refi_tick[slot] || refi_arm[slot]) begin
+        counted_after = 0;
+        for (int later = slot + 1; later < PHASES; later++) begin
+          if (!self_ref_i[later]) begin
+            counted_after = counted_after + 1;
+          end
+        end
+        restart      = 1'b1;
+        restart_left = lim_i[0].refi - DT_REFI_W'(counted_after);
+      end
+      // A tick and a REF in one slot cancel; the arming REF starts the schedule at debt 0.
+      if (armed && !refi_arm[slot]) begin
+        if (refi_tick[slot] && !ref_i[slot]) begin
+          debt = (debt == DebtMax) ? DebtMax : debt + 5'sd1;
+        end else if (ref_i[slot] && !refi_tick[slot]) begin
+          debt = (debt == DebtMin) ? DebtMin : debt - 5'sd1;
+        end
+      end
+      if (ref_i[slot]) begin
+        refs_before = refs_before + 1;
+      end
+      if (refi_arm[slot]) begin
+        armed = 1'b1;
+      end
+    end
+
+    armed_d = armed;
+    debt_d  = debt;
+    if (restart) begin
+      refi_left_d = restart_left;
+    end else if (armed_q) begin
+      refi_left_d = refi_left_q - DT_REFI_W'(counted);
+    end else begin
+      refi_left_d = refi_left_q;
+    end
+    if (dram_rst_i) begin
+      armed_d = 1'b0;
+      debt_d  = '0;
+    end
+    debt_limit_d = (debt_d == DebtLimit);
+    debt_max_d   = (debt_d == DebtMax);
+    for (int near = 0; near < PHASES; near++) begin
+      refi_near_d[near] = (refi_left_d == DT_REFI_W'(near + 1));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      armed_q      <= 1'b0;
+      debt_q       <= '0;
+      debt_limit_q <= 1'b0;
+      debt_max_q   <= 1'b0;
+      refi_left_q  <= '0;
+      refi_near_q  <= '0;
+    end else begin
+      armed_q      <= armed_d;
+      debt_q       <= debt_d;
+      debt_limit_q <= debt_limit_d;
+      debt_max_q   <= debt_max_d;
+      refi_left_q  <= refi_left_d;
+      refi_near_q  <= refi_near_d;
     end
   end
 
@@ -343,7 +436,6 @@ module ddr3_rank_state
       logic        [DT_CNT_W-1:0] faw_cnt;
       ddr3_lims_t                 sel_lims;
       int unsigned                act_before;
-      logic                       gap_same;
 
       viol_o[slot] = '0;
       short_o[slot] = '0;
@@ -427,14 +519,7 @@ module ddr3_rank_state
       viol_o[slot][DR_TCKE] = (cke_fall_i[slot] || cke_rise_i[slot]) && chk[DT_CNT_W];
       short_o[slot][DR_TCKE] = chk[DT_CNT_W-1:0];
 
-      // Refresh owed: the slot where the gap since the last REF or SRX (or the arming ACT)
-      // first exceeds 9 x tREFI.
-      gap_same = 1'b0;
-      for (int unsigned earlier = 0; earlier < slot; earlier++) begin
-        gap_same = gap_same || gap_start[earlier];
-      end
-      viol_o[slot][DR_REFRESH_OWED] = armed_q && !gap_same && !self_ref_i[slot] &&
-          (gap_cnt_q == lim_i[slot].refi9);
+      viol_o[slot][DR_REFRESH_OWED] = refi_owed[slot];
     end
   end
 
@@ -469,28 +554,31 @@ module ddr3_rank_state
     a_trtw_needs_wr :
     assert property (viol_o[slot][DR_TRTW] |-> wr_i[slot]);
   end
-  // A DRAM reset disarms the refresh gap and leaves the ZQ initialisation pending.
+  // A DRAM reset disarms the refresh debt and leaves the ZQ initialisation pending.
   a_reset_disarms :
-  assert property (dram_rst_i |=> !armed_q && zq_pending_q);
-  // Any executed ACT leaves the gap armed; the ACT that arms it starts the gap inside its
-  // cycle, so the gap is then at most one cycle long.
+  assert property (dram_rst_i |=> !armed_q && (debt_q == '0) && zq_pending_q);
+  // Any executed ACT, REF or SRX leaves the debt armed.
   a_act_arms :
-  assert property (!dram_rst_i && (act_i != '0) |=> armed_q);
-  a_act_starts_gap :
-  assert property (!dram_rst_i && !armed_q && (act_i != '0) && (gap_event == '0) |=>
-                   (gap_cnt_q <= GapStep));
-  // An armed gap only grows, by one cycle, unless a REF, an SRX, self-refresh or a DRAM reset
-  // restarts it: an ACT is no refresh.
-  a_armed_gap_grows :
-  assert property (!dram_rst_i && armed_q && (gap_event == '0) && !self_ref_end_i &&
-                   (gap_cnt_q <= GapMax - GapStep) |=> gap_cnt_q == $past(
-      gap_cnt_q
-  ) + GapStep);
-  // A disarmed gap raises nothing.
-  for (genvar slot = 0; slot < PHASES; slot++) begin : gen_gap_asserts
-    a_disarmed_quiet :
-    assert property (!armed_q |-> !viol_o[slot][DR_REFRESH_OWED]);
+  assert property (!dram_rst_i && ((act_i | ref_i | srx_i) != '0) |=> armed_q);
+  // The debt stays in its range, and the precomputed flags match the values they stand for.
+  a_debt_range :
+  assert property ((debt_q >= DebtMin) && (debt_q <= DebtMax));
+  a_debt_flags :
+  assert property ((debt_limit_q == (debt_q == DebtLimit)) && (debt_max_q == (debt_q == DebtMax)));
+  for (genvar near = 0; near < PHASES; near++) begin : gen_near_asserts
+    a_refi_near_flag :
+    assert property (refi_near_q[near] == (refi_left_q == DT_REFI_W'(near + 1)));
   end
+  // A running clock always has a tick ahead, and a DFI cycle holds at most one tick.
+  a_refi_left_nonzero :
+  assert property (armed_q |-> (refi_left_q != '0));
+  a_one_tick :
+  assert property ($onehot0(refi_tick));
+  // A disarmed rank has no debt and raises nothing; the fault is the debt's step from 8 to 9.
+  a_disarmed_quiet :
+  assert property (!armed_q |-> (debt_q == '0) && (refi_owed == '0));
+  a_owed_steps_debt :
+  assert property (!dram_rst_i && (refi_owed != '0) && (ref_i == '0) |=> debt_max_q);
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -9,7 +9,7 @@ package ddr3_reg_pkg;
   localparam logic [31:0] DDR3_MAGIC = 32'h4444_5233;
   localparam logic [31:0] DDR3_VERSION = 32'h0001_0000;
   localparam int unsigned DDR3_REG_W = 32;
-  localparam int unsigned DDR3_NUM_REASONS = 29;
+  localparam int unsigned DDR3_NUM_REASONS = 48;
 
   // -------------------------------------------------------------------------------------------
   // Fixed registers of this map (low page 0x000-0x07F; the frame's are in cmn_reg_pkg)
@@ -162,12 +162,64 @@ package ddr3_reg_pkg;
   localparam logic [REASON_W-1:0] REASON_NWR_BAD = 6'd6;
   localparam logic [REASON_W-1:0] REASON_LIMIT0_ZERO = 6'd7;  // + limit index, 7 to 28
   localparam logic [REASON_W-1:0] REASON_REFI_BELOW_RFC = 6'd29;
+  // A limit below the standard's floor in nCK, in the order of DDR3_FLOOR_IDX.
+  localparam logic [REASON_W-1:0] REASON_FLOOR0 = 6'd30;  // + floor position, 30 to 44
+  localparam logic [REASON_W-1:0] REASON_CL_CWL_PAIR_BAD = 6'd45;
+  localparam logic [REASON_W-1:0] REASON_RC_BELOW_RAS_RP = 6'd46;
+  localparam logic [REASON_W-1:0] REASON_XS_NOT_ABOVE_RFC = 6'd47;
+  localparam logic [REASON_W-1:0] REASON_FAW_BELOW_RRD = 6'd48;
 
   // Mode value ranges of the standard's mode registers.
   localparam int unsigned CL_MIN = 5;
   localparam int unsigned CL_MAX = 16;
   localparam int unsigned CWL_MIN = 5;
   localparam int unsigned CWL_MAX = 12;
+
+  // Limits with a floor in nCK (the standard's max(n nCK, t ns) and fixed nCK values), as
+  // limit indices of ddr3_cfg_limit with their floors: tRTP, tRRD, tCCD, tWTR, tMRD, tMOD,
+  // tZQinit, tZQoper, tZQCS, tXP, tXS, tXSDLL, tCKE, tCKESR, and tREFI (the checker's own
+  // floor: at most one refresh tick per DFI cycle).
+  localparam int unsigned DDR3_NUM_FLOORS = 15;
+  localparam int unsigned DDR3_FLOOR_IDX[DDR3_NUM_FLOORS] = '{
+      4,
+      6,
+      8,
+      9,
+      11,
+      12,
+      13,
+      14,
+      15,
+      16,
+      17,
+      18,
+      19,
+      20,
+      21
+  };
+  localparam int unsigned DDR3_FLOOR_NCK[DDR3_NUM_FLOORS] = '{
+      4,
+      4,
+      4,
+      4,
+      4,
+      12,
+      512,
+      256,
+      64,
+      3,
+      5,
+      512,
+      3,
+      4,
+      4
+  };
+
+  // CAS latencies of the standard's speed bins at each CAS write latency: CL from
+  // CWL_CL_MIN[cwl - 5] to CWL_CL_MAX[cwl - 5]; CWL 11 and 12 have no speed bin (min > max).
+  localparam int unsigned DDR3_NUM_CWL = 8;
+  localparam int unsigned CWL_CL_MIN[DDR3_NUM_CWL] = '{5, 6, 7, 8, 10, 11, 1, 1};
+  localparam int unsigned CWL_CL_MAX[DDR3_NUM_CWL] = '{6, 8, 10, 11, 13, 14, 0, 0};
 
   // -------------------------------------------------------------------------------------------
   // Limit i of the configuration struct, in the order of CFG_LIMITi (t_refi last)

@@ -51,7 +51,6 @@ module ddr3_rules
   logic [RANKS-1:0][PHASES-1:0] reserved;
   logic [RANKS-1:0][PHASES-1:0] ap;
   logic [RANKS-1:0][PHASES-1:0] short_burst;
-  logic [RANKS-1:0]             self_ref_end;
 
   // Decoded in D (the mode unit), so that every check starts from flops.
   always_comb begin
@@ -78,7 +77,6 @@ module ddr3_rules
         ap[rank][slot] = mode_i.exec.ap[slot];
         short_burst[rank][slot] = mode_i.exec.short_burst[rank][slot];
       end
-      self_ref_end[rank] = mode_i.exec.self_ref_end[rank];
     end
   end
 
@@ -139,28 +137,27 @@ module ddr3_rules
     ddr3_rank_state #(
         .PHASES(PHASES)
     ) u_rank (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .dram_rst_i    (mode_i.dram_rst),
-        .act_i         (act[rank]),
-        .rd_i          (rd[rank]),
-        .wr_i          (wr[rank]),
-        .short_burst_i (short_burst[rank]),
-        .ref_i         (ref_stay[rank]),
-        .mrs_i         (mrs[rank]),
-        .zqcl_i        (zqcl[rank]),
-        .zqcs_i        (zqcs[rank]),
-        .bus_i         (bus[rank]),
-        .pde_i         (pde[rank]),
-        .cke_fall_i    (cke_fall[rank]),
-        .cke_rise_i    (cke_rise[rank]),
-        .srx_i         (srx[rank]),
-        .self_ref_i    (self_ref[rank]),
-        .self_ref_end_i(self_ref_end[rank]),
-        .lim_i         (mode_i.lim[PHASES-1:0]),
-        .rlim_i        (rank_lim),
-        .viol_o        (rank_viol[rank]),
-        .short_o       (rank_short[rank])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .dram_rst_i   (mode_i.dram_rst),
+        .act_i        (act[rank]),
+        .rd_i         (rd[rank]),
+        .wr_i         (wr[rank]),
+        .short_burst_i(short_burst[rank]),
+        .ref_i        (ref_stay[rank]),
+        .mrs_i        (mrs[rank]),
+        .zqcl_i       (zqcl[rank]),
+        .zqcs_i       (zqcs[rank]),
+        .bus_i        (bus[rank]),
+        .pde_i        (pde[rank]),
+        .cke_fall_i   (cke_fall[rank]),
+        .cke_rise_i   (cke_rise[rank]),
+        .srx_i        (srx[rank]),
+        .self_ref_i   (self_ref[rank]),
+        .lim_i        (mode_i.lim[PHASES-1:0]),
+        .rlim_i       (rank_lim),
+        .viol_o       (rank_viol[rank]),
+        .short_o      (rank_short[rank])
     );
   end
 

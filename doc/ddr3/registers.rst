@@ -24,7 +24,7 @@ addr    name                  acc  content
 0x003   REG_PARAM_DEPTH       RO   HIST_DEPTH
 0x004   REG_PARAM_HIST_BASE   RO   first word address of the history window
 0x005   REG_PARAM_CODES       RO   [7:0] number of fault codes (24), [15:8] counter width
-                                   (16), [23:16] reason codes (29)
+                                   (16), [23:16] reason codes (48)
 0x010   REG_COMMAND           WO   [3:0] 1 COMMIT, 2 CANCEL, 3 CLEAR, 4 REARM,
                                    5 SW_TRIGGER; codes 0 and 6-15 are dropped and logged
                                    (``WR_BAD_COMMAND``)

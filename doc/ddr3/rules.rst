@@ -13,7 +13,7 @@ Distances
 ---------
 
 Slot p of DFI cycle n is nCK ``n * PHASES + p``. Every event class has a saturating
-elapsed-time counter C (12 bits, the refresh gap 20 bits) holding the nCK from the latest
+elapsed-time counter C (12 bits) holding the nCK from the latest
 such event to slot 0 of the current cycle; all counters reset saturated (no event yet). The
 distance of slot p to the latest earlier event of its class is
 
@@ -26,7 +26,8 @@ every slot s as D flops, so both cases are one compare and one subtract: ``C < L
 shortfall ``L_p - C``, or, for an event in slot q of the cycle, ``0 < L_(p-q)`` with shortfall
 ``L_(p-q)``. At the end of the cycle C becomes ``PHASES - q``
 for the latest event at slot q, else ``min(C + PHASES, max)``. Counters never depend on a
-limit.
+limit; the one exception is the refresh debt's tREFI clock (`Refresh debt`_), which reloads
+tREFI at each tick, so that a new tREFI applies from the next interval on.
 
 Who a command applies to
 ------------------------
@@ -37,7 +38,7 @@ that does not is a ``CKE_LOW`` fault and changes nothing. A reserved command cha
 nothing and is checked only as ``RESERVED``. A command that violates a rule still executes:
 state updates never depend on checks. CKE changes are per rank and always update the CKE
 state. A cycle with ``dram_rst`` (``dfi_reset_n`` low) checks nothing and leaves every bank
-IDLE, every counter saturated, the refresh gap disarmed and the ZQ initialisation pending.
+IDLE, every counter saturated, the refresh debt disarmed and the ZQ initialisation pending.
 
 Bank state (per rank and bank)
 ------------------------------
@@ -61,8 +62,8 @@ as a PRE on every bank of the rank.
 Events per bank: ACT; precharge (PRE or PREA of an OPEN bank); RD or RDA; WR or WRA, with its
 burst term. Events per rank: the last four ACTs; RD with its burst term; WR with its burst
 term; REF (not SRE); MRS; ZQ with its kind (ZQCL while the initialisation is pending, ZQCL,
-ZQCS); CKE change with its kind (fall, PDX, SRX); refresh gap (REF or SRX, and the first ACT
-while the gap is disarmed). The burst term of a RD or WR is ``short_burst`` of the mode unit
+ZQCS); CKE change with its kind (fall, PDX, SRX); the refresh debt and its tREFI clock
+(`Refresh debt`_). The burst term of a RD or WR is ``short_burst`` of the mode unit
 (:doc:`decode`), decoded in D: 2 when the rank's MR0 selects BC4 fixed, else 4.
 
 Rules
@@ -118,9 +119,9 @@ fault                     checked at                                   violated 
                                                                        other: d(CKE, rank) < tXS
 ``TCKE`` (22)             CKE fall (PDE, SRE)                          d(CKE, rank) < tCKE               4.17; 4.16
                           CKE rise: PDX; SRX                           d(CKE, rank) < tCKE; < tCKESR
-``REFRESH_OWED`` (23)     the slot whose distance to the rank's last   armed, not in self-refresh        4.15: at most 8 REF postponed, 9 x
-                          REF or SRX, or to the ACT that armed the                                       tREFI between surrounding REFs
-                          gap, is 9 x tREFI + 1
+``REFRESH_OWED`` (23)     a tREFI tick of the rank (`Refresh debt`_)   no REF in the tick's slot and the 4.15: at most 8 REF postponed, at
+                                                                       debt 8 before it (the ninth       most 8 pulled in; 4.16: the count
+                                                                       postponed refresh)                holds through self-refresh
 ========================= ============================================ ================================= ==========================================
 
 Notes:
@@ -136,16 +137,87 @@ Notes:
   by tRC at the next ACT.
 * tZQinit applies to the first ZQCL after a DRAM reset seen by the checker; after ``rst_ni``
   alone a ZQCL counts as tZQoper.
-* The refresh gap is armed by the first REF, SRX or ACT to the rank after a reset (``rst_ni``
-  or a DRAM reset), so a controller that opens rows and never refreshes is flagged. An ACT
-  arms it only when it is disarmed and counts as the gap's start; it is no refresh. Before
-  the first ACT the DRAM holds no data the checker knows of (initialisation, or an unknown
-  state after ``rst_ni`` alone), so nothing is armed then and nothing false is raised. The
-  gap is held in self-refresh, and faults once per gap, in the slot where the gap first exceeds 9 x tREFI (a REF in that slot
-  is already late). A commit that lowers tREFI below a running gap raises nothing for it.
 * Not checked: power-down entry timings (tACTPDEN, tRDPDEN, tWRPDEN and the like), tXPDLL,
   tXPR and the initialisation sequence, write leveling, MPR and DLL-off rules, rank-to-rank
-  turnaround (not a limit of the standard).
+  turnaround (not a limit of the standard), the extra REF the standard asks for between an
+  SRX and the next SRE (section 4.16).
+
+Refresh debt
+------------
+
+The standard lets a controller postpone up to 8 REF commands and pull in up to 8 (section
+4.15 "Refresh Command"), and keeps the number of postponed or pulled-in refreshes unchanged
+through self-refresh (section 4.16 "Self-Refresh Operation"). Each rank counts exactly that:
+
+::
+
+   counted nCK ──► tREFI clock R ──tick──┐        REF (executed, CKE high) ──┐
+   (armed, not in    (counted nCK to     │                                   │
+    self-refresh)     the next tick)     ▼                                   ▼
+                                  debt D: +1 per tick, -1 per REF, kept in -8 .. 9
+                                         │
+                                         └─► tick with no REF in its slot while D = 8:
+                                             REFRESH_OWED, D becomes 9
+
+State per rank: ``armed``, the debt D (-8 to 9) and the tREFI clock R, the counted nCK still
+to go to the next tick (16 bits).
+
+================= ===========================================================================
+item              rule
+================= ===========================================================================
+start             ``rst_ni`` and every ``dram_rst`` cycle disarm the rank: D = 0, no tick, no
+                  fault. The first executed REF, SRX or ACT to the rank after that arms it in
+                  its slot a: D = 0 and R = tREFI from a, so tick k falls in the slot whose
+                  counted distance to a is k x tREFI (k x tREFI nCK after a when no
+                  self-refresh lies between). The arming REF starts the schedule and leaves
+                  D at 0; it is no pulled-in refresh. An ACT arms only a disarmed rank and is
+                  no refresh: it never changes D or R.
+counted nCK       a slot counts when the rank is armed and was not in self-refresh before the
+                  slot (``self_ref`` of :doc:`decode`): the SRE slot counts, the slots after it
+                  up to and including the SRX slot do not. R pauses in self-refresh and goes
+                  on after the SRX from where it stood (the part of the interval before the
+                  SRE is kept); D holds. SRE and SRX are no refreshes.
+tick              in the counted slot in which R reaches 0: the slot where tREFI counted nCK
+                  have passed since the previous tick or the arming. R then restarts at tREFI
+                  from that slot. tREFI is at least 4 (validation), so a DFI cycle holds at
+                  most one tick per rank.
+REF               every executed REF with CKE high lowers D by 1; at D = -8 it leaves D at -8
+                  (a ninth pulled-in refresh is lost credit, no fault). An SRE, or a REF that
+                  does not execute (``CKE_LOW``), changes nothing.
+same slot         a tick and a REF in one slot cancel: the REF pays its slot's tick, D stays
+                  (also at -8 and at 9). Inside a DFI cycle the slots update D in nCK order,
+                  so a tick and a REF in different slots of one cycle count in their order.
+fault             ``REFRESH_OWED`` in the slot of a tick with no REF in that slot while D = 8:
+                  the ninth postponed refresh, at the nCK of its tick. D becomes 9 and stays
+                  there: further ticks without a REF raise nothing more. A REF takes D from 9
+                  back to 8 and clears the condition; the next tick without a REF in its slot
+                  faults again. The fault fires once per step of D from 8 to 9.
+COMMIT            a commit changes neither D nor R: the interval in progress ends at the tick
+                  it was loaded for, and the interval a tick starts uses the tREFI of that
+                  tick's E cycle, registered in D like every limit (a commit lands between
+                  cycles, so the first interval started under the new set uses the new
+                  tREFI). A commit never raises or clears a
+                  fault by itself.
+record            shortfall 0 (the rule counts refreshes, not nCK); slot and nCK time of the
+                  tick; rank of the rank; ``cmd``, ``bank`` and ``addr`` of the slot's decoded
+                  command (a NOP when nothing is in the slot).
+================= ===========================================================================
+
+So, after an arming REF and no REF since, the REF 9 x tREFI after it is the last legal one
+(its slot's tick is paid, D = 8); one nCK later the fault is in the tick's slot, before that
+REF. Debt builds over gaps each shorter than 9 x tREFI: with an arming REF and then a REF
+every 5 x tREFI, D is 4 after the first gap and 8 after the second, and the first tick of
+the third gap (11 x tREFI after the arming REF) faults. After an arming REF and 8 more REFs
+inside its first interval (D = -8), ticks 1 to 16 with no REF bring D to 8 (no fault) and
+tick 17 faults. The standard also names 9 x tREFI as the longest interval between surrounding REFs;
+the checker checks the count only, so a longer interval after pulled-in refreshes is not
+flagged (a missed violation, never a false one).
+
+Slot timing: R and the flags ``R = k`` for k = 1 to PHASES are flops, the flags computed from
+the next value of R in the cycle before, so slot p ticks when it is counted and the counted
+slots 0 to p of the cycle number k with flag k set: no wide compare in stage E. D keeps the
+flags ``D = 8`` and ``D = 9`` in flops the same way; the fault of slot p is its tick, no REF in
+p, and D = 8 after the REFs of the slots before p (``D = 8`` with none, ``D = 9`` with one).
 
 Outputs
 -------
@@ -175,7 +247,12 @@ the receiving unit, wires not modelled, the reset net excluded as the layout flo
 worst path 1.63 ns of the 2.00 ns cycle, from an executed-command flop of D (a WR) through a
 distance check's event select, the fault ORs and the first-violation select to ``viol_o.code``;
 about 80,000 cells. From the burst-term flops of a bank through the limit select and the tWR
-compare to ``viol_o``: 1.60 ns; the refresh gap's update (arming ACT included): 1.00 ns. The D
+compare to ``viol_o``: 1.60 ns. (These figures are of the release with the earlier refresh
+rule.) With the refresh debt, ``make synth-ddr3`` (the stock flow's synthesis and floorplan,
+the whole block at PHASES 2 and RANKS 1, before placement, ideal clock, no wires) gives 32,222
+cells and a worst setup slack of +632 ps (the time base's incrementer); the worst stage-E path,
+from a D-stage flop through the rules to the first-violation record's capture, has +692 ps,
+and the refresh debt's worst path (into the ``R = k`` flags) +1,040 ps. The D
 stage (decode and mode tracking, ``short_burst`` included, same settings) needs 1.19 ns. The
 layout flow has not been run on the block.
 
@@ -187,7 +264,13 @@ of the same cycle, for every slot pair; every rule with each of BL8, BC4 fixed a
 (timed as BL8: at the BL8 limit and one below it), AL 0, CL-1 and CL-2 where the limit uses
 them; the burst term of a write or read kept across an MRS that changes MR0's BL; PREA with one
 violating bank among several; a command to one rank while another is in power-down or
-self-refresh; CKE changes at slot 0; the refresh gap at 9 x tREFI and 9 x tREFI + 1, armed by a
-REF, by an SRX and by the first ACT after ``rst_ni`` and after a DRAM reset (ACTs in an armed
-gap restart nothing, a REF in the same cycle after the arming ACT does); reset in operation; a
-COMMIT between two commands of one rule.
+self-refresh; CKE changes at slot 0; reset in operation; a COMMIT between two commands of one
+rule. Refresh debt: 8 postponed then caught up (no fault); the ninth postponed, its REF in the
+tick's slot (none) and one nCK later (fault in the tick's slot), the tick in every slot and the
+REF in a later and an earlier slot of the tick's cycle; debt built over several gaps each
+shorter than 9 x tREFI; 8 pulled in (and a ninth, lost), then 16 tREFI without a REF (none)
+and 17 (fault); the fault once per step from 8 to 9 (a REF after it, then the next tick
+without one); debt carried across a self-refresh, with the part of the interval before the SRE
+kept; arming by a REF, an SRX and the first ACT after ``rst_ni`` and after a DRAM reset (ACTs
+of an armed rank change nothing), no arming during an initialisation longer than 9 x tREFI; a
+COMMIT that raises and one that lowers tREFI while an interval runs.

@@ -84,7 +84,8 @@ Configuration (``ddr3_cfg``, on ``cmn_cfg_shadow``)
 
 ``ddr3_cfg_t`` staged and active. Both reset to ``ddr3_cfg_default()`` (DDR3-1600K,
 every code enabled) with ``freeze_count = HIST_DEPTH / 2``. The rules use limits only as
-thresholds on elapsed-time counters, so a valid COMMIT lands in its command cycle
+thresholds on elapsed-time counters (the tREFI clock of the refresh debt takes a new tREFI at
+its next tick, :doc:`rules`), so a valid COMMIT lands in its command cycle
 (``land_en`` tied high): the state goes straight to LANDED at the end of the COMMIT's S1
 cycle. The limits are taken into D flops (:doc:`decode`), so the commands that were on the
 DFI pins in that S1 cycle are the first ones checked under the new set. CANCEL therefore never finds a
@@ -112,7 +113,11 @@ tCCD                      4
 ========================= ========== ========================= ==========
 
 Validation of the staged copy, lowest failing code reported; a rejected COMMIT keeps the
-old active set:
+old active set. The limits are checked against the nCK floors and the relations of the JEDEC
+DDR3 SDRAM Standard, section 13.3 "Timing Parameters by Speed Bin" (a limit given there as
+``max(n nCK, t ns)`` has the floor n nCK; one given in ns only has no floor in nCK beyond
+being nonzero, since the checker does not know tCK), and the CL and CWL pair against the
+speed bins of section 13.2 "Speed Bins":
 
 ====== =================== =======================================================================
 code   reason              rule (a mode value outside the encodings of the DDR3 SDRAM standard,
@@ -131,10 +136,43 @@ code   reason              rule (a mode value outside the encodings of the DDR3 
                            16 ``t_xp``, 17 ``t_xs``, 18 ``t_xsdll``, 19 ``t_cke``,
                            20 ``t_ckesr``, 21 ``t_refi`` (codes 7 to 28)
 29     REFI_BELOW_RFC      ``t_refi <= t_rfc`` (no refresh could complete inside its interval)
+30     T_RTP_BELOW_MIN     ``t_rtp < 4`` (tRTP = max(4 nCK, 7.5 ns))
+31     T_RRD_BELOW_MIN     ``t_rrd < 4`` (tRRD = max(4 nCK, ...) in every bin and page size)
+32     T_CCD_BELOW_MIN     ``t_ccd < 4`` (tCCD = 4 nCK)
+33     T_WTR_BELOW_MIN     ``t_wtr < 4`` (tWTR = max(4 nCK, 7.5 ns))
+34     T_MRD_BELOW_MIN     ``t_mrd < 4`` (tMRD = 4 nCK)
+35     T_MOD_BELOW_MIN     ``t_mod < 12`` (tMOD = max(12 nCK, 15 ns))
+36     T_ZQINIT_BELOW_MIN  ``t_zqinit < 512`` (tZQinit = 512 nCK)
+37     T_ZQOPER_BELOW_MIN  ``t_zqoper < 256`` (tZQoper = 256 nCK)
+38     T_ZQCS_BELOW_MIN    ``t_zqcs < 64`` (tZQCS = 64 nCK)
+39     T_XP_BELOW_MIN      ``t_xp < 3`` (tXP = max(3 nCK, ...))
+40     T_XS_BELOW_MIN      ``t_xs < 5`` (tXS = max(5 nCK, tRFC + 10 ns))
+41     T_XSDLL_BELOW_MIN   ``t_xsdll < 512`` (tXSDLL = tDLLK = 512 nCK)
+42     T_CKE_BELOW_MIN     ``t_cke < 3`` (tCKE = max(3 nCK, ...))
+43     T_CKESR_BELOW_MIN   ``t_ckesr < 4`` (tCKESR = tCKE(min) + 1 nCK)
+44     T_REFI_BELOW_MIN    ``t_refi < 4``: the checker's own floor (at most one tREFI tick per
+                           DFI cycle, :doc:`rules`); the standard's 7.8 us is thousands of nCK
+45     CL_CWL_PAIR_BAD     ``cl`` not a CAS latency of any speed bin at that ``cwl``: CWL 5:
+                           CL 5, 6; CWL 6: CL 6 to 8; CWL 7: CL 7 to 10; CWL 8: CL 8 to 11;
+                           CWL 9: CL 10 to 13; CWL 10: CL 11 to 14; CWL 11 and 12: none (no
+                           speed bin of the standard)
+46     RC_BELOW_RAS_RP     ``t_rc < t_ras + t_rp`` (tRC = tRAS + tRP in every bin)
+47     XS_NOT_ABOVE_RFC    ``t_xs <= t_rfc`` (tXS = tRFC + 10 ns at the least)
+48     FAW_BELOW_RRD       ``t_faw < t_rrd`` (four activates take no less than one tRRD)
 ====== =================== =======================================================================
 
 Every limit field is 10 bits (``t_refi`` 16), so no limit can exceed its field; the
-rules' counters saturate above the largest limit.
+rules' counters saturate above the largest limit. The standard's tXPDLL (max(10 nCK, 24 ns))
+is no field of the set: the rules do not check it.
+
+Timing of the validation: the reason code of the staged copy is kept in a flop beside it.
+Every accepted staged write computes the code of the merged copy it writes (from the write
+and the staged flops, in the write's S1 cycle) and registers it with the copy; the reset
+value's code is 0. So a COMMIT decides from that flop, in its S1 cycle, and the wide checks
+(the compares, the tRAS + tRP sum and the priority over 48 codes) stay out of the COMMIT's
+landing path and far from stage E. The commit status shows the result from the cycle after the
+COMMIT's S1 cycle, as before: LANDED, or REJECTED with the reason, at the same edge at which a
+valid set lands. A COMMIT in the S1 cycle right after a staged write sees that write.
 
 Top-level parameter checks
 --------------------------

@@ -44,7 +44,12 @@ class CtrlRank:
     power: int = POWER_DOWN
     power_until: int = 0
     mrs_cycle: int = -1  # DFI cycle of the latest MRS: later commands wait for the next one
-    gap_start: int | None = None
+    # Refresh debt as the checker counts it: armed by the first REF, SRX or ACT, +1 per tREFI
+    # tick (counted nCK outside self-refresh), -1 per REF, a tick and a REF in one slot cancel.
+    armed: bool = False
+    debt: int = 0
+    refi_left: int = 0
+    tick_now: bool = False  # this slot is a tick not yet paid by a REF
     ref_target: int = 0
     goal: str | None = None
     ref_hold: bool = False  # issue the REF exactly at its target
@@ -58,8 +63,9 @@ class LegalController:
 
     Options (keyword arguments): p_issue (chance to issue an eligible command at once, so
     boundaries are hit), p_idle (chance of an idle slot), features (set of 'pd', 'sr', 'mrs',
-    'zq', 'bc4', 'ap', 'prea', 'pre_idle', 'nop'), ref_slack (0..1: how far into the 9 x tREFI
-    window refreshes are postponed; 1 postpones to the last legal nCK), p_violate (chance
+    'zq', 'bc4', 'ap', 'prea', 'pre_idle', 'nop'), ref_slack (0..1: REF gaps of up to ref_slack x
+    9 x tREFI, never past the nCK at which the refresh debt would exceed 8; some REFs go at that
+    last legal nCK, some are pulled in), p_violate (chance
     per slot that commands are eligible one nCK early: injected violations).
     """
 
@@ -106,15 +112,65 @@ class LegalController:
     def _first_ref_target(self) -> int:
         return self.now + self.rng.randint(self.cfg.t_refi // 2, self.cfg.t_refi)
 
-    def _new_ref_target(self, start: int) -> int:
-        cfg = self.cfg
-        window = 9 * cfg.t_refi
+    def _new_ref_target(self, rank: CtrlRank) -> int:
+        """The next REF's target after a REF or an SRX: at the last legal nCK now and then
+        (the debt reaches 8), a pulled-in one, quick ones while the debt is high, else a gap of
+        up to ref_slack x 9 x tREFI, never past the deadline."""
+        cfg, now = self.cfg, self.now
+        deadline = self._deadline(rank)
         roll = self.rng.random()
         if roll < 0.15:
-            return start + window  # eight postponed: the last legal nCK
+            return deadline
+        if roll < 0.25 and rank.debt > -8:
+            return min(deadline, now + self.rng.randint(cfg.t_rfc + 1,
+                                                        cfg.t_rfc + 1 + cfg.t_refi // 4))
+        if rank.debt >= 4:
+            return min(deadline, now + self.rng.randint(cfg.t_rfc + 1,
+                                                        max(cfg.t_rfc + 1, cfg.t_refi // 2)))
         low = max(cfg.t_rfc + 1, cfg.t_refi // 2)
-        high = max(low, int(window * self.ref_slack))
-        return start + self.rng.randint(low, high)
+        high = max(low, int(9 * cfg.t_refi * self.ref_slack))
+        return min(deadline, now + self.rng.randint(low, high))
+
+    def _arm(self, rank: CtrlRank):
+        rank.armed = True
+        rank.debt = 0
+        rank.refi_left = self.cfg.t_refi
+        rank.tick_now = False
+
+    def _debt_begin(self):
+        """Start of a slot: the tREFI clock of every armed rank not in self-refresh."""
+        for rank in self.rank:
+            rank.tick_now = False
+            if rank.armed and rank.power != SELF_REFRESH:
+                rank.refi_left -= 1
+                if rank.refi_left <= 0:
+                    rank.tick_now = True
+                    rank.refi_left = self.cfg.t_refi
+
+    def _debt_ref(self, rank: CtrlRank):
+        """A REF to the rank in this slot: it arms, pays this slot's tick or lowers the debt."""
+        if not rank.armed:
+            self._arm(rank)
+        elif rank.tick_now:
+            rank.tick_now = False
+        else:
+            rank.debt = max(rank.debt - 1, -8)
+
+    def _debt_end(self):
+        for rank in self.rank:
+            if rank.tick_now:
+                rank.debt = min(rank.debt + 1, 9)
+                rank.tick_now = False
+
+    def _deadline(self, rank: CtrlRank) -> int:
+        """Last nCK at which a REF keeps the debt at 8 or below: the tick that would take it
+        from 8 to 9 (a REF in that tick's slot pays it)."""
+        if not rank.armed:
+            return 1 << 30
+        if rank.tick_now and rank.debt >= 8:
+            return self.now
+        debt = rank.debt + int(rank.tick_now)
+        return self.now + rank.refi_left + (8 - debt) * self.cfg.t_refi
 
     def set_config(self, cfg: Config):
         """New limits (a COMMIT): later commands are timed with them."""
@@ -147,6 +203,12 @@ class LegalController:
         return when <= self.now + self.slack
 
     def _next_slot(self) -> Slot:
+        self._debt_begin()
+        slot = self._choose_slot()
+        self._debt_end()
+        return slot
+
+    def _choose_slot(self) -> Slot:
         now = self.now
         self.slack = 1 if self.p_violate and self.rng.random() < self.p_violate else 0
         cke_word = 0
@@ -225,8 +287,9 @@ class LegalController:
             rank.cke_ok = now + cfg.t_cke
             rank.any_ok = max(rank.any_ok, now + cfg.t_xs)
             rank.rd_any_ok = max(rank.rd_any_ok, now + cfg.t_xsdll)
-            rank.gap_start = now
-            rank.ref_target = self._new_ref_target(now)
+            if not rank.armed:
+                self._arm(rank)
+            rank.ref_target = self._new_ref_target(rank)
             self._count("SRX")
             return "SRX"
         if (rank.power == ACTIVE and rank.goal is None and "pd" in self.features
@@ -242,9 +305,7 @@ class LegalController:
         return None
 
     def _refresh_margin(self, rank: CtrlRank) -> int:
-        if rank.gap_start is None:
-            return 1 << 30
-        return rank.gap_start + 9 * self.cfg.t_refi - self.now
+        return self._deadline(rank) - self.now
 
     def _candidates(self, index: int, rank: CtrlRank):
         """Commands this rank may issue now: (cmd, bank, extra, earliest time)."""
@@ -341,8 +402,8 @@ class LegalController:
                 rank = self.rank[index]
                 rank.any_ok = max(rank.any_ok, now + self.cfg.t_rfc)
                 rank.pde_ok = max(rank.pde_ok, now + 1)
-                rank.gap_start = now
-                rank.ref_target = self._new_ref_target(now)
+                self._debt_ref(rank)
+                rank.ref_target = self._new_ref_target(rank)
                 rank.goal = None
         self._count("REF" if mask & (mask - 1) == 0 else "REF_MULTI")
         return encode(REF, mask, cke_word, self.ranks, bank=self.rng.getrandbits(3))
@@ -383,11 +444,11 @@ class LegalController:
             if len(rank.acts) == 4:
                 rank.act_ok = max(rank.act_ok, rank.acts[0] + cfg.t_faw)
             rank.pde_ok = max(rank.pde_ok, now + 1)
-            if rank.gap_start is None:
-                # The first ACT after a reset arms the refresh gap: the first REF is due
+            if not rank.armed:
+                # The first ACT after a reset arms the refresh debt: the first REF is due
                 # within 9 x tREFI of it.
-                rank.gap_start = now
-                rank.ref_target = min(rank.ref_target, now + 9 * cfg.t_refi)
+                self._arm(rank)
+                rank.ref_target = min(rank.ref_target, self._deadline(rank))
             slot = encode(ACT, mask, cke_word, self.ranks, bank=bank, addr=bk.row)
         elif cmd in (RD, WR):
             bk = rank.banks[bank]

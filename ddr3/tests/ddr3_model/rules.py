@@ -72,8 +72,11 @@ class RankState:
     zq_init_pending: bool = False
     t_cke: int | None = None
     cke_kind: int = CKE_FALL
-    gap_start: int | None = None  # latest REF or SRX, or the arming ACT; None: disarmed
-    gap_faulted: bool = False
+    # Refresh debt: armed by the first REF, SRX or ACT after a reset; the debt D (-8 .. 9)
+    # and the counted nCK still to go to the next tREFI tick.
+    armed: bool = False
+    debt: int = 0
+    refi_left: int = 0
     mode: RankMode = field(default_factory=RankMode)
 
 
@@ -103,7 +106,7 @@ class RulesModel:
         self.self_ref = 0
 
     def dram_reset(self):
-        """DRAM reset: every bank IDLE, counters saturated, gap disarmed, ZQ init pending."""
+        """DRAM reset: every bank IDLE, counters saturated, debt disarmed, ZQ init pending."""
         for index in range(self.ranks):
             rank = RankState(banks=[BankState(state=IDLE) for _ in range(BANKS)])
             rank.zq_init_pending = True
@@ -162,12 +165,15 @@ class RulesModel:
             in_sr = (dec.self_ref >> r) & 1
             selected = (dec.rank_mask >> r) & 1 and dec.bus != NOP
 
-            # Refresh gap: the slot whose distance to the latest REF or SRX (or to the ACT
-            # that armed it) is 9 x tREFI + 1.
-            if rs.gap_start is not None and not rs.gap_faulted and not in_sr:
-                if now - rs.gap_start == 9 * cfg.t_refi + 1:
-                    fault(r, F["REFRESH_OWED"])
-                    rs.gap_faulted = True
+            # Refresh debt: a slot counts when the rank is armed and was not in self-refresh
+            # before it; the counted slot in which the tREFI clock runs out is a tick.
+            tick = False
+            if rs.armed and not in_sr:
+                rs.refi_left -= 1
+                if rs.refi_left == 0:
+                    tick = True
+                    rs.refi_left = cfg.t_refi
+            armed_before = rs.armed
 
             executes = False
             cmd = NOP
@@ -204,17 +210,33 @@ class RulesModel:
                 self._bus_command(r, rs, mode, cmd, dec, now, cfg, check, fault)
             if cke_event is not None:
                 updates.append((r, cke_event))
+            ref = executes and cmd == REF
+            if armed_before:
+                if tick and not ref:
+                    if rs.debt == 8:
+                        # The ninth postponed refresh, at the nCK of its tick.
+                        fault(r, F["REFRESH_OWED"])
+                    rs.debt = min(rs.debt + 1, 9)
+                elif ref and not tick:
+                    rs.debt = max(rs.debt - 1, -8)
+            elif ref or (executes and cmd == ACT) or cke_event == CKE_SRX:
+                self._arm(rs, cfg)
 
         for r, kind in updates:
             rs = self.rank[r]
             rs.t_cke = now
             rs.cke_kind = kind
             if kind == CKE_SRX:
-                rs.gap_start = now
-                rs.gap_faulted = False
                 self.self_ref &= ~(1 << r)
             elif kind == CKE_PDX:
                 self.self_ref &= ~(1 << r)
+
+    @staticmethod
+    def _arm(rs: RankState, cfg: Config):
+        """Arming slot: the debt starts at 0 and the first tick is tREFI counted nCK later."""
+        rs.armed = True
+        rs.debt = 0
+        rs.refi_left = cfg.t_refi
 
     def _zq_limit(self, rs: RankState, cfg: Config) -> int:
         return {ZQ_INIT: cfg.t_zqinit, ZQ_LONG: cfg.t_zqoper, ZQ_SHORT: cfg.t_zqcs}[rs.zq_kind]
@@ -253,10 +275,6 @@ class RulesModel:
             bank.state = OPEN
             bank.t_act = now
             rs.acts = (rs.acts + [now])[-4:]
-            if rs.gap_start is None:
-                # The first ACT after a reset arms the refresh gap; it is no refresh.
-                rs.gap_start = now
-                rs.gap_faulted = False
         elif cmd in (RD, WR):
             if bank.state in (IDLE, AUTO):
                 fault(r, F["CMD_CLOSED"])
@@ -320,8 +338,6 @@ class RulesModel:
                 bk.state = IDLE
             if cmd == REF:
                 rs.t_ref = now
-                rs.gap_start = now
-                rs.gap_faulted = False
             elif cmd == SRE:
                 self.self_ref |= 1 << r
             elif cmd == MRS:

@@ -113,29 +113,59 @@ def _shifted(cfg: Config, shift: int) -> Config:
                     cl=min(cfg.cl + shift, 16))
 
 
-def rule_variants(phases: int, hist_depth: int = 64) -> list:
+# CL/CWL pairs of the speed bins for the committable variants, by shift: CL - CWL (the
+# read-to-write term) 3, 4, 1, 2 for the default set and 0, 1, 2, 3 for the small one, so that
+# this limit too takes every residue modulo 4 over the shifts.
+DFLT_PAIRS = [(11, 8), (13, 9), (9, 8), (10, 8)]
+SMALL_PAIRS = [(5, 5), (6, 5), (8, 6), (10, 7)]
+
+
+def committable(cfg: Config, phases: int, pair) -> Config:
+    """`cfg` as the COMMIT validation accepts it: the CL/CWL pair given, every limit at or above
+    the standard's nCK floor, tRC raised by whole DFI cycles to tRAS + tRP or more (its slot
+    residue kept), tFAW at least tRRD, tXS and tREFI above tRFC."""
+    from .top import LIMIT_FLOORS
+    out = cfg.copy(cl=pair[0], cwl=pair[1])
+    out = out.copy(**{name: max(getattr(out, name), floor) for name, floor in LIMIT_FLOORS})
+    low = out.t_ras + out.t_rp
+    if out.t_rc < low:
+        out = out.copy(t_rc=out.t_rc + phases * -(-(low - out.t_rc) // phases))
+    return out.copy(t_faw=max(out.t_faw, out.t_rrd), t_xs=max(out.t_xs, out.t_rfc + 1),
+                    t_refi=max(out.t_refi, out.t_rfc + 1))
+
+
+def rule_variants(phases: int, hist_depth: int = 64, legal: bool = False) -> list:
     """(name, configuration) of the directed rule cases: the default limits and small ones
     (pairs in one DFI cycle), each lengthened by 0 to PHASES - 1 nCK so that every slot pair
-    occurs, and the mode variants AL = CL - 1, AL = CL - 2 with BC4 fixed, BC4 by A12."""
+    occurs, and the mode variants AL = CL - 1, AL = CL - 2 with BC4 fixed, BC4 by A12.
+    legal: every set as the COMMIT validation accepts it (committable()), for the top level;
+    the rules unit takes its configuration as a port and keeps the sets below the floors."""
     base = default_config(hist_depth)
     small = base.copy(t_rcd=2, t_rp=2, t_ras=3, t_rc=3, t_rtp=1, t_rrd=2, t_faw=6, t_ccd=2,
                       t_rfc=2, t_mrd=2, t_mod=3, t_zqinit=3, t_zqoper=2, t_zqcs=2, t_xp=2,
                       t_xs=2, t_xsdll=3, t_cke=2, t_ckesr=3, t_refi=20, cl=5, cwl=8)
     out = []
     for shift in range(phases):
-        out.append((f"dflt{shift}", _shifted(base, shift)))
-        out.append((f"small{shift}", _shifted(small, shift)))
+        dflt, small_set = _shifted(base, shift), _shifted(small, shift)
+        if legal:
+            dflt = committable(dflt, phases, DFLT_PAIRS[shift])
+            # The floors lengthen the small set's self-refresh exit (tXSDLL 512): its tREFI
+            # is the default one, so that no refresh falls due inside a case.
+            small_set = committable(small_set, phases, SMALL_PAIRS[shift]).copy(
+                t_refi=dflt.t_refi)
+        out.append((f"dflt{shift}", dflt))
+        out.append((f"small{shift}", small_set))
     out.append(("al1", base.copy(al_mode=1)))
     out.append(("al2bc4", base.copy(al_mode=2, bl_mode=BL_BC4)))
     out.append(("otf", base.copy(bl_mode=BL_OTF)))
     return out
 
 
-def rule_cases(phases: int, ranks: int = 1, hist_depth: int = 64) -> list:
+def rule_cases(phases: int, ranks: int = 1, hist_depth: int = 64, legal: bool = False) -> list:
     """Every timing rule at L and L - 1 nCK, the earlier event in every slot q, under every
-    variant of rule_variants()."""
+    variant of rule_variants() (legal: the committable ones)."""
     cases = []
-    for variant, cfg in rule_variants(phases, hist_depth):
+    for variant, cfg in rule_variants(phases, hist_depth, legal):
         for maker in RULE_MAKERS:
             for slot_q in range(phases):
                 for short in (1, 0):
@@ -204,7 +234,8 @@ def make_trp_prea_ref(phases, ranks, cfg, q, short):
 
 
 def make_trp_rda(phases, ranks, cfg, q, short):
-    s = _sched(phases, ranks, cfg.copy(t_rc=1))
+    # tRAS 1 and tRC = tRP + 1 (tRC >= tRAS + tRP) keep tRC below the ACT-to-ACT distance.
+    s = _sched(phases, ranks, cfg.copy(t_ras=1, t_rc=cfg.t_rp + 1))
     cfg = s.cfg
     t_act = START
     t0 = _place(phases, q, t_act + max(cfg.t_rcd, 1))
@@ -216,7 +247,7 @@ def make_trp_rda(phases, ranks, cfg, q, short):
 
 
 def make_trp_wra(phases, ranks, cfg, q, short):
-    s = _sched(phases, ranks, cfg.copy(t_rc=1))
+    s = _sched(phases, ranks, cfg.copy(t_ras=1, t_rc=cfg.t_rp + 1))
     cfg = s.cfg
     t_act = START
     t0 = _place(phases, q, t_act + max(cfg.t_rcd, 1))
@@ -443,7 +474,7 @@ def make_tckesr(phases, ranks, cfg, q, short):
 
 
 def _refresh_cfg(cfg):
-    """A short tREFI for the refresh-gap cases (the default one gives gaps of 56,160 nCK)."""
+    """A short tREFI for the refresh cases (the default one puts tick 9 at 56,160 nCK)."""
     if cfg.t_refi > 100:
         cfg = cfg.copy(t_refi=40 + cfg.t_refi % 8, t_rfc=20)
     return cfg
@@ -460,9 +491,9 @@ def make_refresh(phases, ranks, cfg, q, short):
 
 
 def make_refresh_act(phases, ranks, cfg, q, short):
-    """The first ACT after the DRAM reset arms the refresh gap (a second ACT restarts nothing):
+    """The first ACT after the DRAM reset arms the refresh debt (a second ACT changes nothing):
     a REF 9 x tREFI after the first ACT is legal; with no REF at all, one fault in the slot
-    9 x tREFI + 1 after it."""
+    9 x tREFI after it (tick 9)."""
     cfg = _refresh_cfg(cfg)
     s = _sched(phases, ranks, cfg)
     t0 = _place(phases, q, START)
@@ -520,8 +551,12 @@ KEPT_MODES = {"bl8_to_bc4": (BL_BL8, BL_BC4), "bc4_to_bl8": (BL_BC4, BL_BL8)}
 TWO_RANK_MODES = {"r0_otf_r1_bc4": 1, "r0_bc4_r1_otf": 0}
 
 
-def burst_cover_bins(phases: int, ranks: int = 1) -> list:
-    """Bins of top.burst_term a build can hit: (rule, mode, where, short or at)."""
+def burst_cover_bins(phases: int, ranks: int = 1, legal: bool = False) -> list:
+    """Bins of top.burst_term a build can hit: (rule, mode, where, short or at). legal: those
+    a committable configuration reaches. The speed bins' CL/CWL pairs have CL - CWL at most 4
+    and at least 0, so the read-to-write limit is 4 or more (BC4 fixed) or 6 or more: inside one
+    DFI cycle only BC4 fixed at L - 1 = 3 nCK at PHASES 4, and the kept cases (CL 16 with CWL
+    5, for a turnaround longer than RDA, MRS and ACT) need a pair no speed bin has."""
     bins = [(maker.__name__.replace("make_", ""), mode, "across", kind)
             for maker in BURST_MAKERS for mode in BURST_MODES for kind in ("short", "at")]
     if phases > 1:
@@ -532,6 +567,9 @@ def burst_cover_bins(phases: int, ranks: int = 1) -> list:
     if ranks > 1:
         bins += [("twtr", mode, "two_ranks", kind) for mode in TWO_RANK_MODES
                  for kind in ("short", "at")]
+    if legal:
+        bins = [b for b in bins if not (b[0] == "trtw" and b[2] == "kept")
+                and (b[2] != "within" or (phases == 4 and b[1] == "bc4" and b[3] == "short"))]
     return bins
 
 
@@ -641,7 +679,7 @@ def burst_cases(phases: int, ranks: int = 1, hist_depth: int = 64) -> list:
 
 
 # ---------------------------------------------------------------------------------------------
-# Refresh gap armed by the first ACT after a reset, and not by initialisation
+# Refresh debt armed by the first ACT after a reset, and not by initialisation
 # ---------------------------------------------------------------------------------------------
 def refresh_cover_bins(ranks: int) -> list:
     """Bins of top.refresh_arm a build can hit: (arming event, reset, outcome)."""
@@ -667,10 +705,10 @@ def _init_sequence(s: Schedule, cfg: Config, start: int) -> int:
 
 
 def refresh_cases(phases: int, ranks: int = 1, hist_depth: int = 64) -> list:
-    """The refresh gap after a DRAM reset and after rst_ni alone: armed by the first ACT (a
-    fault in the slot 9 x tREFI + 1 after it when no REF comes, none for a REF at 9 x tREFI),
-    not by an initialisation (MRS, ZQCL) longer than 9 x tREFI; an ACT in a gap armed by a REF
-    or an SRX restarts nothing."""
+    """The refresh debt after a DRAM reset and after rst_ni alone: armed by the first ACT (a
+    fault in tick 9's slot, 9 x tREFI after it, when no REF comes, none for a REF at 9 x
+    tREFI), not by an initialisation (MRS, ZQCL) longer than 9 x tREFI; an ACT of a rank armed
+    by a REF or an SRX changes nothing."""
     cfg = default_config(hist_depth).copy(t_refi=40, t_rfc=20)
     window = 9 * cfg.t_refi
     cases = []
@@ -694,7 +732,7 @@ def refresh_cases(phases: int, ranks: int = 1, hist_depth: int = 64) -> list:
             case = Case(f"refresh_rst_act_q{q}_{'never' if short else 'ref_at'}", s,
                         F["REFRESH_OWED"] if short else None, 0, slot_q=q, family="refresh")
             add(case, ("act", "rst_ni", kind))
-    # A gap armed by an ACT runs into the next case's DRAM reset, which disarms it: the
+    # A debt armed by an ACT runs into the next case's DRAM reset, which disarms it: the
     # initialisation after it raises nothing.
     s = _sched(phases, ranks, cfg)
     s.at(START, ACT, bank=0)

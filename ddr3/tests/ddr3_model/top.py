@@ -34,6 +34,17 @@ CFG_STAGED, CFG_ACTIVE = 0x100, 0x200
 CFG_FAULT_EN, CFG_CTRL, CFG_MODE, CFG_LIMIT0 = 0x00, 0x01, 0x02, 0x10
 LIMIT_NAMES = Config().limit_names()
 NWR_VALUES = (5, 6, 7, 8, 10, 12, 14, 16)
+# nCK floors of the DDR3 SDRAM Standard, section 13.3 (tREFI's is the checker's own), in the
+# order of their reason codes 30 to 44.
+LIMIT_FLOORS = (("t_rtp", 4), ("t_rrd", 4), ("t_ccd", 4), ("t_wtr", 4), ("t_mrd", 4),
+                ("t_mod", 12), ("t_zqinit", 512), ("t_zqoper", 256), ("t_zqcs", 64),
+                ("t_xp", 3), ("t_xs", 5), ("t_xsdll", 512), ("t_cke", 3), ("t_ckesr", 4),
+                ("t_refi", 4))
+# CAS latencies of the speed bins at each CAS write latency (section 13.2); CWL 11 and 12 have
+# none.
+CL_OF_CWL = {5: (5, 6), 6: (6, 7, 8), 7: (7, 8, 9, 10), 8: (8, 9, 10, 11), 9: (10, 11, 12, 13),
+             10: (11, 12, 13, 14)}
+REASON_CODES = 48
 
 
 def entry_words(phases: int) -> int:
@@ -94,7 +105,29 @@ def validate(cfg: Config, hist_depth: int) -> int:
             return 7 + index
     if cfg.t_refi <= cfg.t_rfc:
         return 29
+    for index, (name, floor) in enumerate(LIMIT_FLOORS):
+        if getattr(cfg, name) < floor:
+            return 30 + index
+    if cfg.cl not in CL_OF_CWL.get(cfg.cwl, ()):
+        return 45
+    if cfg.t_rc < cfg.t_ras + cfg.t_rp:
+        return 46
+    if cfg.t_xs <= cfg.t_rfc:
+        return 47
+    if cfg.t_faw < cfg.t_rrd:
+        return 48
     return 0
+
+
+def cfg_offset(name: str) -> int:
+    """Configuration region offset of the word holding field `name`."""
+    if name == "fault_en":
+        return CFG_FAULT_EN
+    if name in ("trig_in_en", "freeze_count"):
+        return CFG_CTRL
+    if name in ("bl_mode", "al_mode", "cl", "cwl", "nwr"):
+        return CFG_MODE
+    return CFG_LIMIT0 + LIMIT_NAMES.index(name)
 
 
 @dataclass
@@ -375,7 +408,7 @@ class CheckerModel:
             REG_MAGIC: MAGIC, REG_VERSION: VERSION,
             REG_PARAM: self.phases | (self.ranks << 8) | (self.row_w << 16) | (self.words << 24),
             REG_PARAM_DEPTH: self.depth, REG_PARAM_HIST_BASE: self.base,
-            REG_PARAM_CODES: NUM_FAULTS | (16 << 8) | (29 << 16),
+            REG_PARAM_CODES: NUM_FAULTS | (16 << 8) | (REASON_CODES << 16),
             REG_COMMAND: 0, REG_IRQ_ENABLE: self.irq_enable, REG_IRQ_PENDING: self.irq_pending,
             REG_STATUS: (self.hist_state | (self.fault_pin << 8)
                          | (int(rec is not None) << 9) | (int(self.trig_seq is not None) << 10)),

@@ -164,11 +164,12 @@ def test_four_activate_window_hand():
 def test_refresh_postponed_hand():
     # tREFI 6240: eight REFs postponed leave 9 x tREFI = 56160 nCK between two REFs.
     assert codes(run_times(2, {0: (REF, {}), 56160: (REF, {})})) == []
+    # One nCK later the ninth postponed refresh faults in its tick's slot, before the REF.
     late = run_times(2, {0: (REF, {}), 56161: (REF, {})})
-    assert [(t, c) for t, c, _ in late] == [(56161, F["REFRESH_OWED"])]
-    # No REF at all: one fault, at 9 x tREFI + 1, and none after it in the same gap.
+    assert [(t, c) for t, c, _ in late] == [(56160, F["REFRESH_OWED"])]
+    # No REF at all: one fault, at tick 9, and none at the ticks after it (the debt stays 9).
     alone = run_times(2, {0: (REF, {}), 70000: (MRS, {"bank": 3})})
-    assert [(t, c) for t, c, _ in alone] == [(56161, F["REFRESH_OWED"])]
+    assert [(t, c) for t, c, _ in alone] == [(56160, F["REFRESH_OWED"])]
 
 
 def test_burst_term_hand():
@@ -220,12 +221,12 @@ def test_burst_term_kept_across_mrs_hand():
 @pytest.mark.parametrize("dram_reset", [True, False])
 def test_refresh_armed_by_act_hand(dram_reset):
     # The first ACT after a reset arms the refresh gap: 9 x tREFI = 56160 nCK after it a REF
-    # is still legal; with none, one fault at 56161. A second ACT restarts nothing.
+    # is still legal; with none, one fault at tick 9, 56160. A second ACT changes nothing.
     acts = {0: (ACT, {}), 5: (ACT, {"bank": 1}), 40: (PREA, {}), 30000: (ACT, {"bank": 2}),
             30100: (PREA, {})}
     assert codes(run_times(2, {**acts, 56160: (REF, {})}, dram_reset=dram_reset)) == []
     never = run_times(2, {**acts, 70000: (MRS, {"bank": 3})}, dram_reset=dram_reset)
-    assert [(t, c) for t, c, _ in never] == [(56161, F["REFRESH_OWED"])]
+    assert [(t, c) for t, c, _ in never] == [(56160, F["REFRESH_OWED"])]
     # Initialisation only (MRS, ZQCL) for longer than 9 x tREFI: nothing armed, no fault; an
     # ACT then arms the gap from its own nCK.
     init = {0: (MRS, {"bank": 2, "addr": mr2_opcode(8)}), 4: (MRS, {"bank": 3}),
@@ -233,7 +234,7 @@ def test_refresh_armed_by_act_hand(dram_reset):
     assert codes(run_times(2, {**init, 60100: (PRE, {})}, dram_reset=dram_reset)) == []
     late = run_times(2, {**init, 60100: (PRE, {}), 60000 + 56170: (REF, {})},
                      dram_reset=dram_reset)
-    assert [(t, c) for t, c, _ in late] == [(60000 + 56161, F["REFRESH_OWED"])]
+    assert [(t, c) for t, c, _ in late] == [(60000 + 56160, F["REFRESH_OWED"])]
 
 
 def test_first_violation_order():
@@ -265,7 +266,7 @@ def test_directed_cases_hit_their_rule(phases):
 
 def _check_case(phases, ranks, case):
     """The model gives exactly the case's intended rule (or none), with its shortfall; an
-    overdue refresh falls in the slot 9 x tREFI + 1 after the gap's start."""
+    overdue refresh falls in the slot of tick 9, 9 x tREFI after the arming ACT."""
     model = RulesModel(phases, ranks)
     got = []
     for slots, reset_n, cfg in case.schedule.build():
@@ -281,7 +282,7 @@ def _check_case(phases, ranks, case):
         assert got[0][0].shortfall == case.shortfall, case.name
     if case.name.startswith("refresh_rst_act") or case.family == "refresh_act":
         first_act = min(t for t, entry in case.schedule.commands.items() if entry[0] == ACT)
-        assert got[0][1] == first_act + 9 * case.schedule.cfg.t_refi + 1, case.name
+        assert got[0][1] == first_act + 9 * case.schedule.cfg.t_refi, case.name
 
 
 @pytest.mark.parametrize("phases,ranks", [(1, 1), (2, 2), (4, 1), (4, 2)])

@@ -98,10 +98,13 @@ async def rule_violations(dut):
     refresh-arming cases (some after rst_ni alone) go the same way."""
     env = await start(dut)
     await env.write(T.REG_IRQ_ENABLE, 0x1F)
-    cases = (rule_cases(env.phases, env.ranks, env.depth)
+    cases = (rule_cases(env.phases, env.ranks, env.depth, legal=True)
              + state_cases(env.phases, env.ranks, env.depth)
              + burst_cases(env.phases, env.ranks, env.depth)
              + refresh_cases(env.phases, env.ranks, env.depth))
+    # A set the COMMIT validation rejects cannot be made active over the register port: those
+    # cases run in the rules bench, which takes the configuration as a port.
+    cases = [case for case in cases if T.validate(case.schedule.cfg, env.depth) == 0]
     if os.environ.get("DDR3_QUICK"):
         cases = cases[::7]
     for case in cases:
@@ -465,7 +468,7 @@ async def cover_points(dut):
         if slot < phases and hits == 0:
             missing.append(f"command {cmd} slot {slot}")
     ranks = int(dut.RANKS.value)
-    for point, wanted in ((COVER_BURST, burst_cover_bins(phases, ranks)),
+    for point, wanted in ((COVER_BURST, burst_cover_bins(phases, ranks, legal=True)),
                           (COVER_REFRESH, refresh_cover_bins(ranks))):
         bins = coverage_db[point].detailed_coverage
         missing += [f"{point} {bin_}" for bin_ in wanted if bins.get(bin_, 0) == 0]

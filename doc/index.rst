@@ -28,3 +28,6 @@ over the instrument's own request/grant slave port.
    common/index
    ddr3/index
    axi4/index
+   xtrig/index
+   tcomp/index
+   snap/index

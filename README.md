@@ -188,6 +188,9 @@ CHAIN_W 32, and the controller bench at two more), 3 of them known failures (bel
 | DDR3: after a reset of the checker alone, banks are unknown (not checked until closed or opened), the mode falls back to the configuration (a DRAM programmed otherwise can raise false faults until its next MRS) and a rank in self-refresh is taken as power-down | the checker cannot see the state from before its reset |
 | DDR3: some rule cases run only in the rules bench, not at the top: same-cycle slot pairs of rules whose standard floor is at least PHASES, read-to-write within one DFI cycle (but BC4 fixed at PHASES 4), read-to-write across an MRS (needs CL 16 with CWL 5), the small tFAW case | their limit sets are below the DDR3 standard's floors, so the COMMIT now rejects them over the register port; the rules bench takes the configuration as a port |
 | DDR3: not checked by the refresh rule: the standard's longest interval of 9 x tREFI between REFs after pulled-in refreshes, and the extra REF between a self-refresh exit and the next entry; tREFI above 6,240 nCK is not tested; two-rank refresh cases are directed at PHASES 1 only | the debt counter as specified in `doc/ddr3/rules.rst`; each is a missed violation, never a false one |
+| DDR3: the debt stops at 9, so refreshes owed beyond the ninth are not counted and a later step from 8 to 9 after a long stall may not fault again; after `rst_ni` alone the debt restarts at 0 | one fault per step from 8 to 9 as specified; never a false one |
+| DDR3: limits given by the standard in ns only (tRCD, tRP, tRAS, tRC, tWR, tFAW, tRFC, tREFI) have no floor at COMMIT beyond nonzero and the relations; tCKESR against tCKE + 1 and nWR against tWR are not checked; tREFI below 4 nCK is rejected by the checker's own floor | the checker does not know tCK; one tREFI tick per DFI cycle at most |
+| DDR3: REG_VERSION still reads 0x0001_0000 after the refresh rule and the COMMIT reasons changed; the rules unit's stage-E figures in `doc/ddr3/rules.rst` are from before the change | a version change of the register map is a release decision; `make synth-ddr3` gives the block's figure |
 | DDR3: the rules bench is not built at RANKS 3 or 4; the directed cases on the highest rank are a subset (default limits with the earlier event in slot 0, small limits at shift 0; no state, burst or refresh cases); ROW_W 13 only at one build | the parameter builds run the top bench's legal, perturbed and directed timing cases only, within the test-time budget |
 | DDR3: a start without reset from time 0 runs at two builds, one seed, 40 cycles | the shortest case that shows the assertions hold off until the first reset |
 | DDR3: no coverage, formal, mutants or layout run; `make synth-ddr3` at the default parameters only | the block's sign-off comes with its release |

@@ -87,8 +87,10 @@ OUTSTANDING x (ADDR_W + clog2(WR_TRACK)) flops; they feed only the first-fault r
 
 Write history. The address and data of the last WR_TRACK granted writes, in age order (valid
 bits reset to 0). A granted write enters the history at the end of its E cycle, pushing out
-the oldest. With ``raw_win_only`` set only writes with ``win_req`` enter. A read granted in
-the cycle right after a write's grant already sees that write.
+the oldest. With ``raw_win_only`` set a write enters when it has ``win_req`` or when its
+address already has an entry in the history; so the newest entry of an address is always the
+newest granted write to it, whatever commits changed the filter since that entry came in. A
+read granted in the cycle right after a write's grant already sees that write.
 
 Per E cycle, for the tapped response (if ``rvalid``) and the tapped granted read (if
 ``req && gnt && !we``), with the table as it stood at the start of the cycle:
@@ -142,8 +144,11 @@ write granted while a read of its address waits        in the history before the
 ungranted                                              its data is expected
 matching write pushed out of the history after the     the expectation, fixed at the grant,
 read's grant                                           still holds
-``raw_win_only`` or the window changed by a commit     the history keeps its entries; only new
-                                                       writes are filtered by the new setting
+``raw_win_only`` or the window changed by a commit     the history keeps its entries; new
+                                                       writes are filtered by the new setting,
+                                                       but one whose address has an entry
+                                                       still enters, so a read of that address
+                                                       expects the newest write's data
 commit changes L while a request waits                 see the grant-latency table above
 reset in operation                                     table, history, pending request and wait
                                                        count cleared: responses of reads from

@@ -45,8 +45,12 @@ module sp_chk_order
   logic [WR_TRACK-1:0][SP_ADDR_W-1:0] hist_addr_q;
   logic [WR_TRACK-1:0][SP_DATA_W-1:0] hist_data_q;
   logic                               hist_push;
+  logic [WR_TRACK-1:0]                hist_hit;
 
-  assign hist_push = tap_i.req && tap_i.gnt && tap_i.we && (!raw_win_only_i || tap_i.win_req);
+  // A write the filter leaves out still enters when its address has an entry: otherwise that
+  // entry, kept across a commit that changed the filter, would stand for overwritten data.
+  assign hist_push = tap_i.req && tap_i.gnt && tap_i.we
+      && (!raw_win_only_i || tap_i.win_req || (|hist_hit));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -80,7 +84,7 @@ module sp_chk_order
   endfunction
 
   // Lookup at a read's grant: parallel address compares, then a newest-first priority select.
-  logic [ WR_TRACK-1:0] hist_hit;
+  // The same compares decide whether a filtered-out write enters.
   logic [ WR_TRACK-1:0] hist_sel;
   logic                 exp_valid;
   logic [SP_DATA_W-1:0] exp_data;

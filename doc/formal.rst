@@ -74,10 +74,12 @@ runs every cover statement of the property modules in cover mode and passes only
 one is reached: a commit that lands on the sequencer's return from stage 2, a fire by the
 last stage, a landing after a wait, a staged write refused by the lock; each ordering fault,
 a response in its own read's grant cycle, an expectation from the oldest history entry, an
-overflow without reuse; a grant-latency fault and a faulted wait going on; a window completed
-in a full ring, a post-trigger write into a full ring, a read of the stopped ring; a slave
-response and a trace read. So no proof holds because its reset or its contract leaves
-nothing to check. Covers are bounded by nature; the proofs are not.
+overflow without reuse, a read of the watched address expecting a write that the filter left
+out, a checked response returning the newest write's data; a grant-latency fault and a
+faulted wait going on; a window completed in a full ring, a post-trigger write into a full
+ring, a read of the stopped ring; a slave response and a trace read. So no proof holds
+because its reset or its contract leaves nothing to check. Covers are bounded by nature; the
+proofs are not.
 
 Safe reconfiguration (``sp_cfg_props``, ``sp_seq_props``)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -105,14 +107,36 @@ Ordering checker (``sp_order_props``)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The reference keeps, per id, an outstanding flag, an expectation flag and the expected word,
-and a plain write history (newest first, with the ``raw_win_only`` filter). It also keeps each
-read's address and the history age of the write behind its expectation. Proved in every
-cycle: ``ORPHAN_RSP``, ``ID_REUSE``, ``OUTSTANDING_OVF`` and ``RAW_MISMATCH`` equal the
-reference's, computed by the rules of :doc:`checkers`; the response's context for the
-first-fault record (tracked read hit, expectation, read address, expected word, age) equals
-the reference's; the valid entries' tags are unique; the entries hold exactly the
-outstanding ids, each with its id's address, expectation and age; the history equals the
-reference history.
+and a plain write history, newest first: a granted write enters it when ``raw_win_only`` is
+clear, when the write has ``win_req``, or when its address already has an entry there. It
+also keeps each read's address and the history age of the write behind its expectation.
+Proved in every cycle: ``ORPHAN_RSP``, ``ID_REUSE``, ``OUTSTANDING_OVF`` and
+``RAW_MISMATCH`` equal the reference's, computed by the rules of :doc:`checkers`; the
+response's context for the first-fault record (tracked read hit, expectation, read address,
+expected word, age) equals the reference's; the valid entries' tags are unique; the entries
+hold exactly the outstanding ids, each with its id's address, expectation and age; the
+history equals the reference history.
+
+That reference follows the checker's own history rule, so a second set of properties is
+stated against the requirement alone, with no history, filter or depth: the newest granted
+write to an address since reset. The proof watches one address, a free value held for the
+whole run (the tapped address of the reset step); it keeps whether a write to that address
+has been granted since reset and the newest one's data, and per id whether its read was of
+that address and that newest write at the read's grant. ``raw_win_only_i`` and ``win_req``
+are free in every cycle, so every order of writes, reads and filter or window changes is
+covered. Proved in every cycle:
+
+* a read of the watched address granted with an expectation expects the newest write's data;
+* the newest history entry of the watched address holds the newest write's data;
+* every outstanding read of the watched address expects the newest write's data at its
+  grant;
+* a response to such a read that returns that data (any data, when no write to the address
+  preceded the read) raises no ``RAW_MISMATCH``.
+
+The four are inductive by themselves; they need none of the reference's properties. In the
+benches the same four watch every address: the property module keeps the newest write of
+each of the 65,536 addresses (ADDR_W 16). Each of the three tasks (o8_w8, o4_w8, o1_w1)
+proves both sets at its table and history sizes.
 
 Grant-latency checker (``sp_gnt_lat_props``)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -177,11 +201,11 @@ runs on a machine shared with other jobs: the whole ``make formal`` took 27 s to
 job             wall time per task
 =============== ==================================================
 sp_cfg_seq      4 s to 8 s
-sp_order        o8_w8 8 s to 20 s, o4_w8 4 s to 15 s, o1_w1 1 s to 3 s
+sp_order        o8_w8 30 s to 37 s, o4_w8 22 s to 24 s, o1_w1 2 s to 5 s
 sp_gnt_lat      1 s or less each
 sp_trace_buf    d16 2 s or less, d1024 1 s to 2 s, d32768 2 s to 6 s
 sp_slave        1 s to 2 s
-sp_cover        cfg_seq 7 s to 20 s, order 2 s to 4 s, gnt_lat 1 s to 3 s,
+sp_cover        cfg_seq 7 s to 20 s, order 2 s to 5 s, gnt_lat 1 s to 3 s,
                 trace_buf 5 s to 15 s, slave 6 s to 13 s
 =============== ==================================================
 

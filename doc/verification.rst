@@ -40,7 +40,10 @@ checker bank       every corner case of :doc:`checkers`, each enable off, the
                    in one cycle, a request fault with no response, with an unchecked
                    response and with a matching one (fields of clear flags 0), an id
                    reuse overwriting the entry's address, expectation and age, CLEAR in
-                   a fault cycle; ``ts_i`` driven with all 64 bits
+                   a fault cycle; ``ts_i`` driven with all 64 bits; ``raw_win_only`` and
+                   the window changed between writes (a filtered-out write to an address
+                   with an entry still enters, one to an address without stays out), and
+                   random legal traffic with frequent filter changes and stale answers
 shadow + sequencer commit while stage 2 is matched (lands within one cycle of the return to
                    stage 0, by fire and by timeout); commit while idle; landing cycle in
                    which the old configuration fires; commit while disarmed; each
@@ -106,7 +109,11 @@ top                register map (every register, access kinds, every slave error
                    a build at TRACE_DEPTH 64 (one macro, its pins watched every cycle:
                    words 64 to 255 never accessed): captures of a fault, a software and a
                    write trigger read out bit-exact, the end of the trace window, and a
-                   pre-trigger count equal to the depth across a wrap
+                   pre-trigger count equal to the depth across a wrap; a COMMIT that sets
+                   ``raw_win_only`` or moves the window between two writes to one address:
+                   the newest write's data raises no fault, the older data is
+                   RAW_MISMATCH with its record; random traffic with COMMITs changing the
+                   filter and stale answers, every fault against the model
 ================== ====================================================================
 
 Cover points
@@ -116,6 +123,8 @@ Cover points
   needs OUTSTANDING < 2**ID_W, ID_REUSE alone needs OUTSTANDING >= 2: builds without them
   exclude those bins);
 * a write-history hit at every age 0 .. WR_TRACK-1, and a miss;
+* a granted write entering the history with the filter off, by the window, by its address's
+  entry, and one left out (checker bank and top);
 * a first-fault record of RAW_MISMATCH at every age 0 .. WR_TRACK-1 (checker bank and top);
   a first-fault record with no response, an orphan, an unchecked and an expected response;
 * an id reused in the response's cycle and in the cycle after;

@@ -78,6 +78,14 @@ def sample_response(outcome):
     pass
 
 
+# How a granted write meets the history filter: raw_win_only off, in the window, let in by an
+# entry of its address only, or left out.
+@CoverPoint("bank.history.write_entry", vname="how",
+            bins=["unfiltered", "window", "hit", "left_out"])
+def sample_write_entry(how):
+    pass
+
+
 # The first-fault record of a RAW_MISMATCH names the age of the write that set the expectation.
 @CoverPoint("bank.first.raw_age", vname="age", bins=list(range(_WR_TRACK)))
 def sample_first_age(age):
@@ -105,7 +113,8 @@ def unreachable_bins():
 # The random runs must hit these (the directed first-fault cases sample the first-fault points
 # as well: a record is set once per CLEAR, too rarely for random traffic alone).
 COVER_GOALS = ("bank.fault.kind", "bank.history.hit_age", "bank.reuse.when",
-               "bank.order.response", "bank.first.raw_age", "bank.first.rsp")
+               "bank.order.response", "bank.first.raw_age", "bank.first.rsp",
+               "bank.history.write_entry")
 
 
 def cover_goals():
@@ -299,6 +308,8 @@ class BankEnv:
                 sample_reuse("response_cycle")
             elif order.reuse_next_cycle:
                 sample_reuse("cycle_after")
+        if order.write_entry is not None:
+            sample_write_entry(order.write_entry)
         if order.retired is not None:
             if not order.checked:
                 sample_response("unchecked")

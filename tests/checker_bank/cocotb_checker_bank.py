@@ -442,8 +442,9 @@ async def ungranted_write_not_in_history(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def window_scoped_history(dut):
-    """With raw_win_only only writes with win_req enter the history; the read side is not
-    filtered; the window of the write's own E cycle decides."""
+    """With raw_win_only a write without win_req and without an entry of its address stays
+    out of the history; the read side is not filtered; the window of the write's own E cycle
+    decides."""
     env = await make_env(dut, "window", 300)
     depth = env.wr_track
     await set_cfg(env, win_lo=0x10, win_hi=0x1F, raw_win_only=0)
@@ -520,6 +521,72 @@ async def window_bit_of_the_write(dut):
     await expect(env, rd(0x15, 6), NONE, "read of the older in-window write")
     await expect(env, rsp(6, 0xA ^ 1), RAW if env.wr_track >= 2 else NONE,
                  "checked while in the history")
+    env.finish()
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def filter_change_keeps_newest(dut):
+    """A commit that turns raw_win_only on, or moves the window, keeps the history's entries;
+    a granted write the new filter leaves out still enters when its address has an entry, so
+    a read of that address expects the newest write's data: that data passes, the older data
+    is RAW_MISMATCH with the newest write as the expectation. A filtered write to an address
+    with no entry still stays out."""
+    env = await make_env(dut, "filter_change", 300 + 4 * bench_params()[1])
+    depth = env.wr_track
+    # raw_win_only switched on by a commit, the window moved off the written address.
+    await expect(env, wr(0x0800, 0x1111), NONE, "write A, raw_win_only off: enters")
+    await set_cfg(env, raw_win_only=1, win_lo=0x1000, win_hi=0x1FFF)
+    await expect(env, wr(0x0800, 0x2222), NONE, "write A outside the new window")
+    model_check(env, env.model.order.write_entry == "hit",
+                f"write entry {env.model.order.write_entry}, spec: let in by A's entry")
+    await expect(env, rd(0x0800, 3), NONE, "read A id 3")
+    model_check(env, env.model.order.hit_age == 0,
+                f"hit age {env.model.order.hit_age}, spec 0 (the newest write)")
+    await expect(env, rsp(3, 0x2222), NONE, "the newest write's data passes")
+    await expect(env, rd(0x0800, 4), NONE, "read A id 4")
+    await expect(env, rsp(4, 0x1111), RAW, "the overwritten data is stale")
+    first = env.model.first
+    model_check(env, first.valid and first.exp_data == 0x2222 and first.rdata == 0x1111
+                and first.rd_addr == 0x0800 and first.age == 0,
+                f"first-fault record {first}, spec: expected 0x2222, returned 0x1111, age 0")
+    # An address with no entry: the filter keeps its write out and its read is not checked.
+    await expect(env, wr(0x0900, 0x5), NONE, "write B outside the window, no entry")
+    model_check(env, env.model.order.write_entry == "left_out",
+                f"write entry {env.model.order.write_entry}, spec: left out")
+    await expect(env, rd(0x0900, 5), NONE, "read B")
+    await expect(env, rsp(5, 0x6), NONE, "no expectation: not checked")
+    await expect(env, rd(0x0800, 6), NONE, "read A")
+    await expect(env, rsp(6, 0x2222), NONE, "B did not push A's newest entry out")
+    # raw_win_only stays on; a commit moves the window away from an address with an entry.
+    await set_cfg(env, win_lo=0x0800, win_hi=0x08FF)
+    await expect(env, wr(0x0810, 0xA), NONE, "write C inside the window")
+    model_check(env, env.model.order.write_entry == "window",
+                f"write entry {env.model.order.write_entry}, spec: in the window")
+    await set_cfg(env, win_lo=0x1000, win_hi=0x1FFF)
+    await expect(env, wr(0x0810, 0xB), NONE, "write C after the window moved away")
+    await expect(env, rd(0x0810, 1), NONE, "read C")
+    await expect(env, rsp(1, 0xB), NONE, "the newest write's data passes")
+    await expect(env, rd(0x0810, 2), NONE, "read C")
+    await expect(env, rsp(2, 0xA), RAW, "the older data is stale")
+    # The only entry of the address is the oldest one: the write still enters (and pushes
+    # that entry out), so its data is expected.
+    await set_cfg(env, raw_win_only=0, win_lo=0, win_hi=0xFFFF)
+    await expect(env, wr(0x0820, 0xC1), NONE, "write D, raw_win_only off")
+    for other in range(depth - 1):
+        await expect(env, wr(0x1000 + other, other), NONE, "other write")
+    await set_cfg(env, raw_win_only=1, win_lo=0x1000, win_hi=0x1FFF)
+    await expect(env, wr(0x0820, 0xC2), NONE, "write D outside the window, entry the oldest")
+    model_check(env, env.model.order.write_entry == "hit",
+                f"write entry {env.model.order.write_entry}, spec: let in by D's entry")
+    await expect(env, rd(0x0820, 7), NONE, "read D")
+    await expect(env, rsp(7, 0xC2), NONE, "the newest write's data passes")
+    await expect(env, rd(0x0820, 7), NONE, "read D")
+    await expect(env, rsp(7, 0xC1), RAW, "the older data is stale")
+    # raw_win_only off again: every write enters, as before.
+    await set_cfg(env, raw_win_only=0)
+    await expect(env, wr(0x0830, 0xE), NONE, "write E, raw_win_only off")
+    await expect(env, rd(0x0830, 0), NONE, "read E")
+    await expect(env, rsp(0, 0xF), RAW, "checked")
     env.finish()
 
 
@@ -1307,7 +1374,7 @@ async def random_run(dut, seed, cycles, inject_every=120, legal_only=False, pair
             clear = rng.random() < 0.003
             if rng.random() < 0.02:
                 sticky_clr = rng.getrandbits(NUM_FAULTS)
-        port = agent.next_cycle(env.cfg.gnt_limit)
+        port = agent.next_cycle(env.cfg.gnt_limit, env.cfg)
         await env.cycle(port, clear=clear, sticky_clr=sticky_clr)
         raw = env.model.raw
         for kind, bit in bit_of.items():
@@ -1348,6 +1415,81 @@ async def random_faults_seed2(dut):
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def random_faults_seed3(dut):
     await random_run(dut, seed=3, cycles=6000, inject_every=300)
+
+
+# Windows of the filter-change run: around, below and above its addresses, one address,
+# empty, and the full range.
+FILTER_WINDOWS = ((0x1000, 0x1FFF), (0x0800, 0x0FFF), (0x0800, 0x0801), (0x0802, 0x1000),
+                  (0x1001, 0x1001), (0x1000, 0x0FFF), (0x0000, 0xFFFF))
+FILTER_ADDRS = [0x0800, 0x0801, 0x0802, 0x0803, 0x1000, 0x1001, 0x1FFF, 0x2000]
+# A history of one to three entries: fewer addresses, so that reads still hit it.
+FILTER_ADDRS_FEW = [0x0800, 0x0801, 0x1000, 0x1001]
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def random_filter_changes(dut):
+    """Legal random traffic on a few addresses inside and outside the windows, commits that
+    flip raw_win_only and move the window between any two cycles, and stale answers now and
+    then. Compared with the model every cycle; a response with the newest granted write's data
+    at the read's grant is never RAW_MISMATCH, whatever the order of writes, reads and
+    commits, and no other fault is raised."""
+    cycles = 2500
+    rng = random.Random(29)
+    env = await make_env(dut, "random_filter", cycles + 50)
+    env.cover = True
+    agent = PortAgent(rng, outstanding=env.outstanding, wr_track=env.wr_track,
+                      addr_set=FILTER_ADDRS if env.wr_track >= 4 else FILTER_ADDRS_FEW,
+                      p_write=0.5)
+    entries = Counter()
+    # How the newest history entry of each address came in, the same for each tracked read
+    # with an expectation (by id), and the checked answers with the newest data by that way.
+    entered_by = {}
+    read_entry = {}
+    fresh_by = Counter()
+    flagged = 0
+    for _ in range(cycles):
+        if rng.random() < 1.0 / 60:
+            agent.inject("stale")
+        if rng.random() < 0.06:
+            cfg = env.cfg.copy()
+            if rng.random() < 0.5:
+                cfg.raw_win_only ^= 1
+            cfg.win_lo, cfg.win_hi = rng.choice(FILTER_WINDOWS)
+            env.commit(cfg)
+        port = agent.next_cycle(env.cfg.gnt_limit, env.cfg)
+        # The agent answered a read that has an expectation by its own reading of the filter
+        # with other data than the newest granted write's at the read's grant.
+        stale_now = "stale" in agent.expected_now
+        await env.cycle(port)
+        rec = env.tap.last
+        order = env.model.order
+        raw = env.model.raw
+        where = f"[{env.name}] cycle {env.cycle_count - 1}"
+        if raw & ~RAW:
+            raise AssertionError(f"{where}: legal traffic raised {fault_names(raw)}")
+        if raw & RAW and not stale_now:
+            raise AssertionError(f"{where}: a response with the newest granted write's data "
+                                 "raised RAW_MISMATCH")
+        if stale_now and not raw & RAW:
+            raise AssertionError(f"{where}: a stale answer to a read with an expectation "
+                                 "raised nothing")
+        if stale_now:
+            flagged += 1
+        elif order.retired is not None and order.checked:
+            fresh_by[read_entry.get(rec.rsp_id)] += 1
+        if order.hit_age is not None and order.hit_age >= 0:
+            read_entry[rec.id] = entered_by.get(rec.addr)
+        if order.write_entry is not None:
+            entries[order.write_entry] += 1
+            if order.write_entry != "left_out":
+                entered_by[rec.addr] = order.write_entry
+    env.log.info(f"filter changes: writes {dict(entries)}, stale answers flagged {flagged}, "
+                 f"checked answers with the newest data by how its write entered "
+                 f"{dict(fresh_by)}")
+    if not (flagged and fresh_by["hit"] and entries["left_out"]):
+        raise AssertionError(f"[{env.name}] the run missed a case: writes {dict(entries)}, "
+                             f"flagged {flagged}, checked fresh answers {dict(fresh_by)}")
+    env.finish()
 
 
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")

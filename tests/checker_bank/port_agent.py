@@ -38,7 +38,7 @@ class Read:
     data: int
     stale: list = field(default_factory=list)
     grant_cycle: int = 0
-    fresh: bool = False        # its address was among the last WR_TRACK writes at its grant
+    fresh: bool = False        # its address had an entry in the write history at its grant
 
 
 class PortAgent:
@@ -47,7 +47,9 @@ class PortAgent:
         self.rng = rng
         self.outstanding_limit = outstanding
         self.wr_track = wr_track
-        self.recent_writes = []  # addresses of the last WR_TRACK granted writes, newest last
+        # Addresses of the write history (the last WR_TRACK granted writes the filter let in),
+        # newest last.
+        self.recent_writes = []
         self.num_ids = 1 << ID_W
         self.addr_set = addr_set or [0x0010, 0x0011, 0x0012, 0x0013, 0x0020, 0x8000]
         self.p_req = p_req
@@ -68,6 +70,7 @@ class PortAgent:
         self.last_freed = None
         self.fill_mode = False
         self.limit = 64
+        self.cfg = None
 
     # --------------------------------------------------------------------------------------
     def inject(self, kind, pair=None):
@@ -237,9 +240,18 @@ class PortAgent:
         return req
 
     # --------------------------------------------------------------------------------------
-    def next_cycle(self, limit):
-        """The watched port of this cycle; `limit` is the grant limit active in it."""
+    def enters_history(self, addr, cfg):
+        """The agent's reading of the history filter: with raw_win_only a granted write enters
+        when it is inside the window or its address already has an entry."""
+        if cfg is None or not cfg.raw_win_only:
+            return True
+        return cfg.win_lo <= addr <= cfg.win_hi or addr in self.recent_writes
+
+    def next_cycle(self, limit, cfg=None):
+        """The watched port of this cycle; `limit` is the grant limit active in it and `cfg`
+        the active configuration (its history filter; None: every write enters)."""
         self.limit = max(limit, 1)
+        self.cfg = cfg
         rng = self.rng
         self.expected_now = []
         self.req_fault_now = False
@@ -292,7 +304,8 @@ class PortAgent:
             if req.we:
                 self.mem.setdefault(req.addr, []).append(req.wdata)
                 del self.mem[req.addr][:-MEM_KEEP]
-                self.recent_writes = (self.recent_writes + [req.addr])[-self.wr_track:]
+                if self.enters_history(req.addr, self.cfg):
+                    self.recent_writes = (self.recent_writes + [req.addr])[-self.wr_track:]
             else:
                 data, stale = self.memory_word(req.addr)
                 if req.forced_reuse:
@@ -342,13 +355,15 @@ class PortAgent:
                 self.expected_now.append("orphan")
                 return Read(id=rng.choice(free), addr=0, data=rng.getrandbits(DATA_W)), \
                     rng.getrandbits(DATA_W)
-        # A stale answer waits for a read that likely has an expectation (a history hit), so
-        # that it is checked; the model decides whether it is.
+        # A stale answer waits for a read with an expectation (a history hit at its grant, by
+        # the agent's reading of the filter), so that it is checked.
         fresh = [read for read in ready if read.fresh]
         if kind == "stale" and fresh:
             self.rsp_kinds.pop(0)
             read = rng.choice(fresh)
             self.injected.append((self.cycle, "stale"))
+            # Its expectation is the newest granted write's data, which this answer is not.
+            self.expected_now.append("stale")
             if read.stale and rng.random() < 0.7:
                 data = read.stale[-1]
                 if data == read.data:
@@ -365,6 +380,10 @@ class PortAgent:
             zombie = self.zombies.pop(0)
             self.expected_now.append("orphan")
             return zombie, zombie.data
+        if self.rsp_kinds and self.rsp_kinds[0][0] == "stale":
+            # A stale answer waits (for its paired request fault, or for a read to answer):
+            # the reads it can answer stay outstanding until then.
+            ready = [read for read in ready if not read.fresh]
         if self.fill_mode or not ready or rng.random() >= self.p_rsp:
             return None
         read = rng.choice(ready)

@@ -124,6 +124,9 @@ class OrderModel:
         self.reuse_next_cycle = False
         self.retired = None
         self.checked = False
+        # A granted write: "unfiltered" (raw_win_only off), "window" (win_req), "hit" (let in
+        # by its address's entry only) or "left_out"; None without a granted write.
+        self.write_entry = None
 
     def lookup(self, addr):
         for age, (hist_addr, hist_data) in enumerate(self.history):
@@ -133,7 +136,9 @@ class OrderModel:
 
     def step(self, rec, raw_win_only):
         """Return (orphan, reuse, ovf, mismatch) of this cycle and update the state. With
-        raw_win_only only writes whose tap record has win_req enter the history."""
+        raw_win_only a granted write enters the history when its tap record has win_req or
+        when its address already has an entry there, so the newest entry of an address is
+        always the newest granted write to it, whatever commits changed the filter."""
         self.clear_cover()
         orphan = reuse = ovf = mismatch = False
         retiring = None
@@ -172,9 +177,20 @@ class OrderModel:
             del self.table[retiring]
         self.retired = rec.rsp_id if (rec.rvalid and not orphan) else None
         self.prev_retired = self.retired
-        if rec.req and rec.gnt and rec.we and (not raw_win_only or rec.win_req):
-            self.history.insert(0, (rec.addr, rec.wdata))
-            del self.history[self.wr_track:]
+        # The history as it stood at the start of the cycle decides whether a write the
+        # filter leaves out still enters.
+        if rec.req and rec.gnt and rec.we:
+            if not raw_win_only:
+                self.write_entry = "unfiltered"
+            elif rec.win_req:
+                self.write_entry = "window"
+            elif self.lookup(rec.addr)[0] >= 0:
+                self.write_entry = "hit"
+            else:
+                self.write_entry = "left_out"
+            if self.write_entry != "left_out":
+                self.history.insert(0, (rec.addr, rec.wdata))
+                del self.history[self.wr_track:]
         return orphan, reuse, ovf, mismatch
 
 
@@ -284,6 +300,21 @@ def _self_test():
     assert bank.first == FirstFault(valid=1, fault=1 << RAW_MISMATCH, ts=1 << 40, req_id=2,
                                     rsp_id=6, addr=0x77, rsp_valid=1, rsp_hit=1, rsp_exp=1,
                                     rd_addr=0x40, rdata=0x11, exp_data=0x22, age=1)
+    # A commit that narrows the filter keeps the entries; a filtered-out write to an address
+    # that has one still enters, so the newest write's data is expected.
+    bank = CheckerBankModel()
+    bank.step(TapRecord(req=1, gnt=1, we=1, addr=0x0800, wdata=0x1111, win_req=1), cfg, 0)
+    cfg.raw_win_only = 1
+    bank.step(TapRecord(req=1, gnt=1, we=1, addr=0x0800, wdata=0x2222, win_req=0), cfg, 1)
+    bank.step(TapRecord(req=1, gnt=1, we=1, addr=0x0801, wdata=0x3333, win_req=0), cfg, 2)
+    assert bank.order.write_entry == "left_out"
+    assert bank.order.history == [(0x0800, 0x2222), (0x0800, 0x1111)]
+    assert bank.step(TapRecord(req=1, gnt=1, addr=0x0800, id=3), cfg, 3) == 0
+    assert bank.step(TapRecord(rvalid=1, rsp_id=3, rdata=0x2222), cfg, 4) == 0
+    assert bank.step(TapRecord(req=1, gnt=1, addr=0x0800, id=3), cfg, 5) == 0
+    assert bank.step(TapRecord(rvalid=1, rsp_id=3, rdata=0x1111), cfg, 6) == 1 << RAW_MISMATCH
+    assert bank.first.exp_data == 0x2222 and bank.first.age == 0
+    cfg.raw_win_only = 0
     # An orphan: no hit, no entry fields.
     bank.step(TapRecord(), cfg, 0, clear=True)
     bank.step(TapRecord(rvalid=1, rsp_id=6, rdata=0x5), cfg, 3)

@@ -12,7 +12,7 @@ from sp_model.config import Config, StageCfg, cfg_read, mapped_offsets
 from sp_model.defs import (CTRL_GNT, CTRL_HANDSHAKE, CTRL_REQ, CTRL_RVALID, CTRL_TRIG_IN,
                            CTRL_WE, CTRL_WIN, RECORD_WORDS, TRACE_DEPTH, PortCycle,
                            unpack_record)
-from top_agents import FAULT_KINDS
+from top_agents import FAULT_KINDS, MonAgent
 from top_bench import TRACE_BASE, TopBench, WatchdogError
 
 # ------------------------------------------------------------------------------------ constants
@@ -1846,6 +1846,273 @@ async def orphan_first_fault_fields(dut):
         bench.fail("the tracked read's matching response raised a fault")
     await clear_log(bench)
     await expect_ff(bench, "after CLEAR", ff_words(0), time=0)
+
+
+# ------------------------------------------------------------------------------ history filter
+@CoverPoint("top.history.write_entry", xf=lambda how: how,
+            bins=["unfiltered", "window", "hit", "left_out"])
+def cover_write_entry(how):
+    pass
+
+
+RAW_BIT = 1 << defs.RAW_MISMATCH
+
+
+def filter_cfg(raw_win_only, win_lo, win_hi):
+    """The reset configuration with the history filter and the window changed."""
+    cfg = Config.default()
+    cfg.raw_win_only, cfg.win_lo, cfg.win_hi = raw_win_only, win_lo, win_hi
+    return cfg
+
+
+async def commit_landed(bench, cfg, what):
+    """Stage `cfg`, COMMIT and settle; the commit must have landed with the filter and the
+    window in the active copy (words from the register map)."""
+    await bench.commit(cfg)
+    await bench.settle()
+    status = await bench.read_value(defs.REG_COMMIT_STATUS)
+    if status & 7 != defs.COMMIT_LANDED:
+        bench.fail(f"{what}: commit state {status & 7}, expected LANDED")
+    words = reset_cfg_words()
+    words[0x00] |= cfg.raw_win_only << 4
+    words[0x03], words[0x04] = cfg.win_lo, cfg.win_hi
+    for off in (0x00, 0x03, 0x04):
+        got = await bench.read_value(defs.REG_CFG_ACTIVE_BASE + off)
+        if got != words[off]:
+            bench.fail(f"{what}: active word {off:#x} {got:#x}, expected {words[off]:#x}")
+
+
+async def expect_no_fault(bench, since, what):
+    """No fault since port cycle `since`: no trig_o pulse (reset trigger set: any fault
+    fires), every counter 0, no sticky bit, fault_o low, an empty first-fault record."""
+    await bench.settle(4)
+    pulses = [c for c in bench.trig_pulses if c >= since]
+    if pulses:
+        bench.fail(f"{what}: trig_o in cycles {pulses}, expected none")
+    for code in range(6):
+        count = await bench.read_value(defs.REG_FAULT_COUNT0 + code)
+        if count:
+            bench.fail(f"{what}: REG_FAULT_COUNT{code} {count}, expected 0")
+    for reg, name in ((defs.REG_FAULT_STICKY, "REG_FAULT_STICKY"),
+                      (defs.REG_TRIG_COUNT, "REG_TRIG_COUNT")):
+        value = await bench.read_value(reg)
+        if value:
+            bench.fail(f"{what}: {name} {value:#x}, expected 0")
+    if int(bench.dut.fault_o.value):
+        bench.fail(f"{what}: fault_o high")
+    await expect_ff(bench, what, ff_words(0), time=0)
+
+
+async def expect_stale(bench, event, rid, addr, returned, expected, what, count=1):
+    """The response of port cycle `event` is the first RAW_MISMATCH: trig_o two cycles later,
+    the counter, the sticky bit, fault_o, and the first-fault record with the newest write's
+    data as the expectation."""
+    await bench.settle(4)
+    pulses = [c for c in bench.trig_pulses if c >= event]
+    if pulses[:1] != [event + 2]:
+        bench.fail(f"{what}: stale response in port cycle {event}: trig_o {pulses}, expected "
+                   f"[{event + 2}]")
+    got = await bench.read_value(defs.REG_FAULT_COUNT0 + defs.RAW_MISMATCH)
+    if got != count:
+        bench.fail(f"{what}: REG_FAULT_COUNT4 {got}, expected {count}")
+    sticky = await bench.read_value(defs.REG_FAULT_STICKY)
+    if sticky != RAW_BIT or not int(bench.dut.fault_o.value):
+        bench.fail(f"{what}: sticky {sticky:#x} fault_o {int(bench.dut.fault_o.value)}, "
+                   "expected RAW_MISMATCH and fault_o high")
+    want = ff_words(RAW_BIT, rsp_id=rid, rsp_valid=1, rsp_hit=1, rsp_exp=1, age=0,
+                    rd_addr=addr, rdata=returned, exp_data=expected)
+    await expect_ff(bench, what, want, time=bench.ts_of_port_cycle(event))
+
+
+async def filter_commit_case(dut, name, seed, answer):
+    """From reset: a write to 0x0800 enters the history; a commit turns raw_win_only on with
+    the window at 0x1000-0x1FFF; a second write to 0x0800 (outside the window) and, the cycle
+    after, a read of 0x0800 with id 3, answered with `answer` three cycles later. Returns the
+    bench and the answer's port cycle."""
+    bench = await new_bench(dut, name, seed, 20000)
+    start = bench.cycle
+    bench.mon.run_script([write_port(0x0800, 0x1111, 1)])
+    await bench.run(3)
+    await commit_landed(bench, filter_cfg(1, 0x1000, 0x1FFF), "raw_win_only on")
+    if bench.model.seq.stage or bench.model.trace.state != defs.CAP_PRE:
+        bench.fail("set-up: the reset trigger set is no longer idle and armed")
+    window = bench.cycle
+    bench.mon.run_script([write_port(0x0800, 0x2222, 2), read_port(0x0800, 3), idle_port(),
+                          idle_port(), response_port(3, answer)])
+    await bench.run(5)
+    return bench, start, window + 4
+
+
+@cocotb.test()
+async def raw_filter_commit_newest_data(dut):
+    """A commit that turns raw_win_only on keeps the history; the write outside the new window
+    to an address with an entry still enters, so the read that returns its data (the newest
+    write's) raises nothing: no RAW_MISMATCH, counter 0, no sticky bit, no trig_o pulse under
+    the reset trigger set, no first-fault record."""
+    bench, start, _ = await filter_commit_case(dut, "raw_filter_commit_newest_data", 101,
+                                               0x2222)
+    await expect_no_fault(bench, start, "newest data after the filter change")
+
+
+@cocotb.test()
+async def raw_filter_commit_stale_data(dut):
+    """The same sequence with the memory returning the overwritten data 0x1111: RAW_MISMATCH,
+    with 0x2222 (the newest write, age 0) as the expectation in the first-fault record."""
+    bench, _, event = await filter_commit_case(dut, "raw_filter_commit_stale_data", 102,
+                                               0x1111)
+    await expect_stale(bench, event, 3, 0x0800, 0x1111, 0x2222, "stale data after the filter "
+                       "change")
+
+
+@cocotb.test()
+async def raw_window_move_keeps_newest(dut):
+    """raw_win_only on throughout; a write inside the window enters, a commit moves the window
+    away from its address, and a later write to it still enters: its data passes and the
+    older data is RAW_MISMATCH with the newest write as the expectation. A write outside the
+    window to an address without an entry stays out (its read is not checked)."""
+    bench = await new_bench(dut, "raw_window_move_keeps_newest", 103, 20000)
+    start = bench.cycle
+    await commit_landed(bench, filter_cfg(1, 0x0800, 0x0FFF), "window at 0x0800")
+    bench.mon.run_script([write_port(0x0800, 0xAAAA_0001, 1)])
+    await bench.run(3)
+    await commit_landed(bench, filter_cfg(1, 0x1000, 0x1FFF), "window moved to 0x1000")
+    bench.mon.run_script([write_port(0x0800, 0xBBBB_0002, 2), idle_port(),
+                          write_port(0x0900, 0xCCCC_0003, 3), read_port(0x0800, 2),
+                          read_port(0x0900, 5), response_port(5, 0xDEAD_0000), idle_port(),
+                          response_port(2, 0xBBBB_0002)])
+    await bench.run(9)
+    await expect_no_fault(bench, start, "newest data after the window moved")
+    await bench.command(defs.CMD_CLEAR)
+    event = bench.cycle
+    bench.mon.run_script([read_port(0x0800, 4), idle_port(), response_port(4, 0xAAAA_0001)])
+    await bench.run(3)
+    await expect_stale(bench, event + 2, 4, 0x0800, 0xAAAA_0001, 0xBBBB_0002,
+                       "older data after the window moved")
+
+
+# Addresses of the random run inside and outside its windows, and the windows: around, below
+# and above them, one address, empty and the full range.
+FILTER_ADDRS = [0x0800, 0x0801, 0x0802, 0x0900, 0x1000, 0x1001, 0x1FFF, 0x2000, 0x8000]
+FILTER_WINDOWS = ((0x1000, 0x1FFF), (0x0800, 0x0FFF), (0x0800, 0x0801), (0x0802, 0x1000),
+                  (0x1001, 0x1001), (0x1000, 0x0FFF), (0x0000, 0xFFFF))
+
+
+@cocotb.test()
+async def raw_filter_random(dut):
+    """Random writes, reads and out-of-order answers on a few addresses inside and outside the
+    windows, with COMMITs that flip raw_win_only and move the window during the traffic and
+    now and then a stale answer (an older write's data or a flipped bit). The whole block is
+    compared with the model every cycle; trig_o fires on RAW_MISMATCH only (re-armed when the
+    capture stops) and REG_FAULT_COUNT4 is polled back to back, so the design's RAW_MISMATCH
+    of every cycle is compared; the first-fault record is read and cleared at intervals and
+    must name a stale answer. An answer with the newest granted write's data is never
+    RAW_MISMATCH, and no other fault is raised."""
+    cycles = int(cocotb.plusargs.get("top_filter_cycles", "8000"))
+    bench = await new_bench(dut, "raw_filter_random", 104, cycles + 3000)
+    rng = bench.rng
+    mon = MonAgent(random.Random(105), addrs=FILTER_ADDRS)
+    mon.p_stale_old = 0.7
+    mon.rsp_log = []
+    bench.mon = mon
+    cfg = filter_cfg(0, 0x0000, 0xFFFF)
+    cfg.stages[0] = StageCfg(fault_mask=RAW_BIT, repeat_count=1)
+    cfg.pre_count = 0
+    await bench.commit(cfg)
+    await bench.settle()
+    await bench.arm()
+    stale = {c for c, kind in mon.injected if kind == "RAW_MISMATCH"}
+    entered_by = {}
+    read_entry = {}
+    tally = {"fresh_by": {}, "flagged": 0, "rearm": None}
+
+    def watch(cycle):
+        # The E cycle evaluated in `cycle` holds the port cycle before it.
+        order = bench.model.bank.order
+        rec = bench.model.tap.last
+        fault = bench.model.last.fault
+        stale.update(c for c, kind in mon.injected[-2:] if kind == "RAW_MISMATCH")
+        if fault & ~RAW_BIT:
+            bench.fail(f"legal traffic raised fault vector {fault:#x}")
+        if fault & RAW_BIT:
+            if cycle - 1 not in stale:
+                bench.fail(f"the answer of port cycle {cycle - 1} carries the newest granted "
+                           "write's data and raised RAW_MISMATCH")
+            tally["flagged"] += 1
+        elif order.retired is not None and order.checked:
+            how = read_entry.get(rec.rsp_id)
+            tally["fresh_by"][how] = tally["fresh_by"].get(how, 0) + 1
+        if order.hit_age is not None and order.hit_age >= 0:
+            read_entry[rec.id] = entered_by.get(rec.addr)
+        if order.write_entry is not None:
+            cover_write_entry(order.write_entry)
+            if order.write_entry != "left_out":
+                entered_by[rec.addr] = order.write_entry
+        # Re-arm a stopped capture; poll the RAW_MISMATCH counter back to back.
+        rearm = tally["rearm"]
+        if bench.model.trace.state == defs.CAP_DONE and (
+                rearm is None or (rearm.accept is not None and rearm.s1 < cycle)):
+            tally["rearm"] = bench.post_write(defs.REG_COMMAND, defs.CMD_ARM)
+        if not bench.master.queue:
+            bench.post_read(defs.REG_FAULT_COUNT0 + defs.RAW_MISMATCH)
+
+    bench.hooks.append(watch)
+    mon.enabled = True
+    checked_records = 0
+    next_record = bench.cycle + 500
+    end = bench.cycle + cycles
+    while bench.cycle < end:
+        if rng.random() < 0.03 and not mon.pending:
+            mon.inject("RAW_MISMATCH")
+        if rng.random() < 0.02:
+            change = bench.model.shadow.active.copy()
+            if rng.random() < 0.5:
+                change.raw_win_only ^= 1
+            change.win_lo, change.win_hi = rng.choice(FILTER_WINDOWS)
+            await bench.commit(change)
+        if bench.cycle >= next_record:
+            checked_records += await check_stale_record(bench, mon)
+            next_record = bench.cycle + 500
+        await bench.run(rng.randint(1, 6))
+    await quiesce(bench)
+    bench.hooks.remove(watch)
+    await bench.settle()
+    checked_records += await check_stale_record(bench, mon)
+    fresh_by = tally["fresh_by"]
+    dut._log.info("raw filter random: %d cycles, %d stale answers flagged, checked answers "
+                  "with the newest data by how the write entered %s, %d first-fault records "
+                  "checked", bench.cycle, tally["flagged"], fresh_by, checked_records)
+    if not (tally["flagged"] and fresh_by.get("hit") and checked_records):
+        bench.fail(f"the run missed a case: {tally['flagged']} flagged, fresh answers "
+                   f"{fresh_by}, {checked_records} first-fault records")
+    require_coverage("top.history.write_entry")
+
+
+async def check_stale_record(bench, mon):
+    """Read the first-fault record (each register compared with the model as it is read); a
+    RAW_MISMATCH record must name a stale answer of the agent: its id and read address, the
+    newest write's data at the read's grant as the expectation, the other data as returned.
+    CLEAR afterwards. Returns 1 when a RAW_MISMATCH record was checked."""
+    info = await bench.read_value(defs.REG_FF_INFO)
+    checked = 0
+    if info >> 31 and info & RAW_BIT:
+        ts, _ = await read64(bench, defs.REG_FF_TS, defs.REG_FF_TS_HI)
+        rsp_id = (await bench.read_value(defs.REG_FF_ID)) >> 8 & 0xFF
+        rd_addr = await bench.read_value(defs.REG_FF_RD_ADDR)
+        rdata = await bench.read_value(defs.REG_FF_RDATA)
+        exp_data = await bench.read_value(defs.REG_FF_EXP_DATA)
+        answers = [entry for entry in mon.rsp_log if bench.ts_of_port_cycle(entry[0]) == ts]
+        if len(answers) != 1:
+            bench.fail(f"first-fault time {ts:#x} names no single answer of the agent")
+        _, rid, addr, newest, returned = answers[0]
+        if (rsp_id, rd_addr, exp_data, rdata) != (rid, addr, newest, returned) or \
+                returned == newest:
+            bench.fail(f"first-fault record: id {rsp_id} address {rd_addr:#x} expected "
+                       f"{exp_data:#x} returned {rdata:#x}; the agent answered id {rid} at "
+                       f"{addr:#x} with {returned:#x}, the newest write's data {newest:#x}")
+        checked = 1
+    await bench.command(defs.CMD_CLEAR)
+    await bench.run(2)
+    return checked
 
 
 # ------------------------------------------------------------------------------------ time base

@@ -169,6 +169,22 @@ def test_stale_read_pushed_out():
     _run("stale_read_pushed_out", 29)
 
 
+def test_raw_filter_commit_newest_data():
+    _run("raw_filter_commit_newest_data", 39)
+
+
+def test_raw_filter_commit_stale_data():
+    _run("raw_filter_commit_stale_data", 40)
+
+
+def test_raw_window_move_keeps_newest():
+    _run("raw_window_move_keeps_newest", 41)
+
+
+def test_raw_filter_random():
+    _run("raw_filter_random", 42)
+
+
 def test_orphan_first_fault_fields():
     _run("orphan_first_fault_fields", 30)
 

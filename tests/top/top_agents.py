@@ -51,6 +51,13 @@ class MonAgent:
         self.granted_reads = 0
         self.granted_writes = 0
         self.responses = 0
+        # Share of injected stale answers that carry an older write's data to the address
+        # (the rest flip a bit); 0 keeps no older values.
+        self.p_stale_old = 0.0
+        self.older = {}                 # addr -> values of its older writes, oldest first
+        # (cycle, id, addr, data of the newest write at the grant, data returned) of every
+        # answer, when a list is set here.
+        self.rsp_log = None
 
     # ------------------------------------------------------------------ control
     def inject(self, kind):
@@ -115,8 +122,14 @@ class MonAgent:
             port.rsp_id = rid
             port.rdata = entry["data"]
             if corrupt:
-                port.rdata ^= 1 << rng.randrange(DATA_W)
+                older = [value for value in entry.get("older", ()) if value != entry["data"]]
+                if older and self.p_stale_old and rng.random() < self.p_stale_old:
+                    port.rdata = older[-1]
+                else:
+                    port.rdata ^= 1 << rng.randrange(DATA_W)
                 self._done(cycle, kind)
+            if self.rsp_log is not None:
+                self.rsp_log.append((cycle, rid, entry["addr"], entry["data"], port.rdata))
             retired = rid
             self.last_freed.append(rid)
             self.responses += 1
@@ -204,6 +217,10 @@ class MonAgent:
 
     def _grant(self, cycle, cur):
         if cur["we"]:
+            if self.p_stale_old:
+                kept = self.older.setdefault(cur["addr"], [])
+                kept.append(self.mem[cur["addr"]])
+                del kept[:-3]
             self.mem[cur["addr"]] = cur["wdata"]
             self.wr_hist.append((cur["addr"], cur["wdata"]))
             self.granted_writes += 1
@@ -212,7 +229,8 @@ class MonAgent:
         self.outstanding[cur["id"]] = {
             "data": self.mem[cur["addr"]], "addr": cur["addr"],
             "ready": cycle + self.rng.randint(*self.rsp_delay),
-            "expect": cur["addr"] in hist_addrs}
+            "expect": cur["addr"] in hist_addrs,
+            "older": list(self.older.get(cur["addr"], ()))}
         self.granted_reads += 1
         if cur.get("reuse"):
             self._done(cycle, cur["reuse"])

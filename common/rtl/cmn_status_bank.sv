@@ -1,6 +1,7 @@
-// cmn_status_bank: the fault status an instrument keeps for software: per-code enables,
-// sticky bits (write-one-to-clear), 16-bit saturating counters, the first-violation record
-// with its 64-bit time, and the fault pin.
+// cmn_status_bank: the fault status an instrument keeps for software: sticky bits (W1C),
+// 16-bit saturating counters, the first-violation record with its 64-bit time, and the pin.
+// Two enable inputs: evt_en_i gates the faults (the enables of the cycle that decided them),
+// pin_en_i masks the sticky bits onto fault_pin_o (the block's active configuration).
 
 module cmn_status_bank
   import cmn_pkg::*;
@@ -14,7 +15,8 @@ module cmn_status_bank
     input  logic                                 rst_ni,
     // verilator lint_on SYNCASYNCNET
     input  logic [ NUM_CODES-1:0]                fault_i,
-    input  logic [ NUM_CODES-1:0]                en_i,
+    input  logic [ NUM_CODES-1:0]                evt_en_i,
+    input  logic [ NUM_CODES-1:0]                pin_en_i,
     input  rec_t                                 rec_i,
     input  logic [CMN_TIME_W-1:0]                time_i,
     input  logic                                 clear_i,
@@ -35,8 +37,11 @@ module cmn_status_bank
 
   localparam logic [CMN_EVT_W-1:0] CountMax = '1;
 
-  // A disabled code keeps nothing: it sets no bit, counts nothing and records nothing.
-  assign fault_o = fault_i & en_i;
+  // A fault of a code disabled in evt_en_i keeps nothing: it sets no bit, counts nothing and
+  // records nothing. evt_en_i is the copy of the enables the fault was decided under
+  // (registered with it when the fault comes from an earlier stage), so that a COMMIT landing
+  // between the two stages cannot drop a fault that was enabled when it was decided.
+  assign fault_o = fault_i & evt_en_i;
   assign any_o   = |fault_o;
 
   // -----------------------------------------------------------------------------------------
@@ -83,7 +88,7 @@ module cmn_status_bank
     end else begin
       sticky_q    <= sticky_d;
       count_q     <= count_d;
-      fault_pin_o <= |(sticky_d & en_i);
+      fault_pin_o <= |(sticky_d & pin_en_i);
       if (first_load) begin
         first_valid_q <= 1'b1;
         first_rec_q   <= rec_i;
@@ -147,7 +152,7 @@ module cmn_status_bank
   a_first_empty_zero :
   assert property (!first_valid_q |-> first_time_q == '0);
   a_pin_matches :
-  assert property (1'b1 |=> fault_pin_o == |(sticky_q & $past(en_i)));
+  assert property (1'b1 |=> fault_pin_o == |(sticky_q & $past(pin_en_i)));
   // verilator lint_on SYNCASYNCNET
 `endif
 

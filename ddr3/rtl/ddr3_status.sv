@@ -15,7 +15,10 @@ module ddr3_status
     // verilator lint_on SYNCASYNCNET
     input  logic       [DT_NUM_FAULTS-1:0]                fault_i,
     input  ddr3_viol_t                                    viol_i,
+    // fault_en_i: the enables registered with the limits in D, the copy the rules gated the
+    // cycle's faults with; pin_en_i: the enables of the active configuration of this cycle.
     input  logic       [DT_NUM_FAULTS-1:0]                fault_en_i,
+    input  logic       [DT_NUM_FAULTS-1:0]                pin_en_i,
     // The nCK time wraps at 2**64 like the time base, so the top bits of time_i drop out.
     // verilator lint_off UNUSEDSIGNAL
     input  logic       [   CMN_TIME_W-1:0]                time_i,
@@ -58,7 +61,8 @@ module ddr3_status
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .fault_i      (fault_i),
-      .en_i         (fault_en_i),
+      .evt_en_i     (fault_en_i),
+      .pin_en_i     (pin_en_i),
       .rec_i        (viol_i),
       .time_i       (nck_time),
       .clear_i      (clear_i),

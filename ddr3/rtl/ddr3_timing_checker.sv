@@ -290,6 +290,8 @@ module ddr3_timing_checker
   // -----------------------------------------------------------------------------------------
   // W: status and history
   // -----------------------------------------------------------------------------------------
+  // A cycle's faults count under the enables of their D cycle, as the rules gated them; the
+  // pin masks the sticky bits with the active copy, so a COMMIT moves it at once.
   ddr3_status #(
       .PHASES(PHASES)
   ) u_status (
@@ -297,7 +299,8 @@ module ddr3_timing_checker
       .rst_ni      (rst_ni),
       .fault_i     (rule_fault),
       .viol_i      (rule_viol),
-      .fault_en_i  (cfg_active.fault_en),
+      .fault_en_i  (mode_e.fault_en),
+      .pin_en_i    (cfg_active.fault_en),
       .time_i      (time_now),
       .clear_i     (cmd_clear),
       .sticky_clr_i(sticky_clr),

@@ -243,33 +243,47 @@ port                    dir  type          meaning
 Status bank (``cmn_status_bank``)
 ---------------------------------
 
-``NUM_CODES`` fault codes. ``fault_i`` is the E-stage fault vector of the cycle; it is gated
-by ``en_i`` (a disabled code is ignored everywhere). Per code: a sticky bit (set by its
-fault, cleared by a one in ``sticky_clr_i`` or by ``clear_i``; a fault in the clear's cycle
-keeps it set) and a 16-bit saturating counter (``clear_i`` restarts it at the fault of that
-cycle, 0 or 1). The first-violation record (``rec_i``, type parameter ``rec_t``, with
+``NUM_CODES`` fault codes. ``fault_i`` is the E-stage fault vector of the cycle. Two enable
+inputs, because a block's faults may be decided under an older copy of its configuration
+than the one active when they reach the bank:
+
+* ``evt_en_i``, the event gate: the enables the faults of ``fault_i`` were decided under. A
+  code disabled there is ignored everywhere (no sticky bit, count, record or ``any_o``). A
+  block that gates or registers its faults before the bank gives the copy registered with
+  them, never a later one: a COMMIT landing in between must not drop a fault that was
+  enabled when it was decided (a second gate with a later copy would), nor keep one that
+  was not.
+* ``pin_en_i``, the pin mask: the enables that select which sticky bits drive
+  ``fault_pin_o``: the block's active configuration, so that a COMMIT moves the pin at once,
+  or a copy registered in step with the faults where the block's specification says so.
+
+Per code: a sticky bit (set by its fault, cleared by a one in ``sticky_clr_i`` or by
+``clear_i``; a fault in the clear's cycle keeps it set) and a 16-bit saturating counter
+(``clear_i`` restarts it at the fault of that cycle, 0 or 1). The first-violation record (``rec_i``, type parameter ``rec_t``, with
 ``time_i``) is captured at the first cycle with an enabled fault since reset or
 ``clear_i``, and held until the next ``clear_i``; in a clear cycle with a fault the cycle's
-record is captured. ``fault_pin_o`` is a flop, high while an enabled code's sticky bit is
-set (after this cycle's update).
+record is captured. ``fault_pin_o`` is a flop, high while a sticky bit whose code is set in
+``pin_en_i`` is set (after this cycle's update); with ``pin_en_i`` the active copy, a COMMIT
+landing at the end of cycle X that disables every set sticky code makes it low from X+2.
 
 =================== ==== ============================== ======================================
 port                dir  type                           meaning
 =================== ==== ============================== ======================================
 ``fault_i``         in   [NUM_CODES-1:0]                E faults of this cycle
-``en_i``            in   [NUM_CODES-1:0]                enables (active configuration)
+``evt_en_i``        in   [NUM_CODES-1:0]                enables the faults were decided under
+``pin_en_i``        in   [NUM_CODES-1:0]                enables of the pin
 ``rec_i``           in   rec_t                          E record of this cycle's first fault
 ``time_i``          in   [63:0]                         time stamped into the record
 ``clear_i``         in   logic                          CLEAR
 ``sticky_clr_i``    in   [NUM_CODES-1:0]                write-one-to-clear of sticky bits
-``fault_o``         out  [NUM_CODES-1:0]                E enabled faults (``fault_i & en_i``)
+``fault_o``         out  [NUM_CODES-1:0]                E enabled faults (``fault_i & evt_en_i``)
 ``any_o``           out  logic                          E an enabled fault this cycle
 ``sticky_o``        out  [NUM_CODES-1:0]                F sticky bits
 ``count_o``         out  [NUM_CODES-1:0][15:0]          F counters
 ``first_valid_o``   out  logic                          F the record holds a violation
 ``first_rec_o``     out  rec_t                          F the record (0 while empty)
 ``first_time_o``    out  [63:0]                         F its time (0 while empty)
-``fault_pin_o``     out  logic                          F an enabled sticky bit is set
+``fault_pin_o``     out  logic                          F a sticky bit enabled in ``pin_en_i``
 =================== ==== ============================== ======================================
 
 Configuration shadow (``cmn_cfg_shadow``)

@@ -21,6 +21,13 @@ Status (``ddr3_status``, on ``cmn_status_bank``)
 ``fault_en[code]``, a sticky bit (W1C), a 16-bit saturating counter, all counted per E
 cycle: several slots or ranks with the same code in one cycle count once.
 
+A fault is enabled by the ``fault_en`` of its commands' D cycle, registered there with the
+limits (:doc:`decode`). The rules gate the fault vector with that copy, and the status bank
+takes the same copy as its event gate, so the sticky bit, the counter, the first-violation
+record, ``trig_o``, the interrupt cause FAULT and the history trigger all follow the set
+active in that D cycle, also in the E cycle right after a COMMIT. Only ``fault_o`` uses the
+active copy of the current cycle (below).
+
 First-violation record, captured at the first E cycle with an enabled fault since reset or
 CLEAR, held until CLEAR:
 
@@ -43,7 +50,13 @@ Outputs (all flops):
   after a SW_TRIGGER command's S1 cycle: a one-cycle pulse per such cycle (W stage, N+3 for a
   command in DFI cycle N: within 3 DFI cycles). Back-to-back violating cycles give a high
   level of that many cycles.
-* ``fault_o``: an enabled sticky bit is set.
+* ``fault_o``: a sticky bit is set whose code is enabled in the active configuration: a
+  flop of the sticky bits after the cycle's update, masked with the copy active in that
+  cycle. A COMMIT landing at the end of cycle X (its S1 cycle) that disables the only set
+  sticky code leaves ``fault_o`` high in X+1 and low from X+2 (X+1 is the first cycle under
+  the new set); one that enables a code whose sticky bit is set raises it in X+2. A fault of
+  the E cycle X+1 (commands of pins cycle X-1, D cycle X, old set) sets its sticky bit,
+  counts and pulses ``trig_o``, but does not raise ``fault_o`` if the new set disables it.
 * interrupt cause FAULT: any enabled fault in the E cycle.
 
 History (``ddr3_hist``, on ``cmn_hist_ring``)
@@ -87,8 +100,10 @@ every code enabled) with ``freeze_count = HIST_DEPTH / 2``. The rules use limits
 thresholds on elapsed-time counters (the tREFI clock of the refresh debt takes a new tREFI at
 its next tick, :doc:`rules`), so a valid COMMIT lands in its command cycle
 (``land_en`` tied high): the state goes straight to LANDED at the end of the COMMIT's S1
-cycle. The limits are taken into D flops (:doc:`decode`), so the commands that were on the
-DFI pins in that S1 cycle are the first ones checked under the new set. CANCEL therefore never finds a
+cycle. The limits and the fault enables are taken into D flops (:doc:`decode`), so the
+commands that were on the DFI pins in that S1 cycle are the first ones checked under the new
+set; those of the cycle before, whose D cycle is the S1 cycle, are checked, gated and counted
+under the old one. CANCEL therefore never finds a
 pending commit. A staged write is accepted whenever it does not share the cycle of a COMMIT
 (one request per cycle guarantees that).
 

@@ -107,6 +107,7 @@ module ddr3_bank_state
       end else if (refc_i[slot]) begin
         state = BANK_IDLE;
       end
+      // Only a WR's burst term counts here: READ to PRECHARGE is 4 nCK for BL8 and BC4 alike.
       if (wr_i[slot]) begin
         wr_short_burst = short_burst_i[slot];
       end

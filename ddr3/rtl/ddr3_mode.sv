@@ -34,7 +34,9 @@ module ddr3_mode
   localparam logic [4:0] ClBaseHigh = 5'd12;
   localparam logic [4:0] CwlBase = 5'd5;
   localparam logic [DT_CNT_W-1:0] RtpFloor = DT_CNT_W'(4);
-  // Burst term BL/2: 4 for BL8 and for every on-the-fly burst, 2 for BC4 fixed in MR0.
+  // A12 of a RD or WR: burst chop when MR0 selects on the fly (low: BC4).
+  localparam int unsigned BitBc = 12;
+  // Burst term BL/2: 4 for a BL8, 2 for a chopped RD and for a WR under BC4 fixed.
   localparam logic [DT_CNT_W-1:0] BurstBl8 = DT_CNT_W'(4);
   localparam logic [DT_CNT_W-1:0] BurstBc4 = DT_CNT_W'(2);
   localparam logic [DT_CNT_W-1:0] TurnGap = DT_CNT_W'(2);
@@ -222,6 +224,7 @@ module ddr3_mode
         logic now;
         logic cke_ok;
         logic run;
+        logic chop;
         selected = cmd_d_i[slot].rank_mask[rank];
         prev = cmd_d_i[slot].cke_prev[rank];
         now = cmd_d_i[slot].cke[rank];
@@ -234,11 +237,15 @@ module ddr3_mode
         exec_d.act[rank][slot] = run && (cmd_d_i[slot].cmd == DCMD_ACT);
         exec_d.rd[rank][slot] = run && (cmd_d_i[slot].cmd == DCMD_RD);
         exec_d.wr[rank][slot] = run && (cmd_d_i[slot].cmd == DCMD_WR);
-        // The standard times a burst chopped on the fly as a BL8 in every turnaround and
-        // recovery; only BC4 fixed in the rank's own MR0 shortens the burst term to 2.
-        exec_d.short_burst[rank][slot] = run && ((cmd_d_i[slot].cmd == DCMD_RD) ||
-                                                 (cmd_d_i[slot].cmd == DCMD_WR)) &&
-            (cur[rank].bl_mode == BLMODE_BC4);
+        // The burst chop by the rank's own MR0: BC4 fixed, or on the fly with A12 low.
+        chop = (cur[rank].bl_mode == BLMODE_BC4) ||
+            ((cur[rank].bl_mode == BLMODE_OTF) && !cmd_d_i[slot].addr[BitBc]);
+        // Burst term 2: a chopped RD, whose data ends two clocks sooner before a WRITE (READ to
+        // WRITE, BC4 fixed and on the fly alike); a WR only under BC4 fixed, since the standard
+        // times WRITE to READ and WRITE to PRECHARGE of an on-the-fly chop as a BL8.
+        exec_d.short_burst[rank][slot] = run &&
+            (((cmd_d_i[slot].cmd == DCMD_RD) && chop) ||
+             ((cmd_d_i[slot].cmd == DCMD_WR) && (cur[rank].bl_mode == BLMODE_BC4)));
         exec_d.pre_one[rank][slot] = run && (cmd_d_i[slot].cmd == DCMD_PRE);
         exec_d.pre_all[rank][slot] = run && (cmd_d_i[slot].cmd == DCMD_PREA);
         exec_d.ref_stay[rank][slot] = run && ref_cmd && now;
@@ -400,18 +407,28 @@ module ddr3_mode
     a_bl_not_reserved :
     assert property (seen0_q[rank] |-> (bl_q[rank] != BLMODE_RSVD));
   end
-  // The burst term is 2 only on a column command of a rank whose MR0 selects BC4 fixed; an
-  // on-the-fly chop never shortens it.
+  // The burst term is 2 only on a column command: on a RD when it is chopped, by MR0 or on the
+  // fly, on a WR only when the rank's MR0 selects BC4 fixed. On the lowest rank of a RD it is
+  // the decoded bc4; every rank follows its own MR0.
   for (genvar rank = 0; rank < RANKS; rank++) begin : gen_burst_asserts
     for (genvar slot = 0; slot < PHASES; slot++) begin : gen_slot
-      a_short_burst_bc4_fixed :
+      a_short_burst_column :
       assert property (mode_o.exec.short_burst[rank][slot] |->
-                       (mode_o.rank_mode[rank].bl_mode == BLMODE_BC4) &&
                        (mode_o.exec.rd[rank][slot] || mode_o.exec.wr[rank][slot]));
       a_short_burst_all_bc4 :
       assert property ((mode_o.rank_mode[rank].bl_mode == BLMODE_BC4) &&
                        (mode_o.exec.rd[rank][slot] || mode_o.exec.wr[rank][slot]) |->
                        mode_o.exec.short_burst[rank][slot]);
+      a_short_burst_none_bl8 :
+      assert property (!(mode_o.rank_mode[rank].bl_mode inside {BLMODE_BC4, BLMODE_OTF}) |->
+                       !mode_o.exec.short_burst[rank][slot]);
+      a_short_burst_wr_bc4_fixed :
+      assert property (mode_o.exec.wr[rank][slot] |->
+                       (mode_o.exec.short_burst[rank][slot] ==
+                        (mode_o.rank_mode[rank].bl_mode == BLMODE_BC4)));
+      a_short_burst_rd_chop :
+      assert property (exec_d.rd[rank][slot] && (cmd_d_i[slot].rank == DT_RANK_W'(rank)) |->
+                       (exec_d.short_burst[rank][slot] == cmd_d_i[slot].bc4));
     end
   end
   // Limits for a later slot are never above those of an earlier one.

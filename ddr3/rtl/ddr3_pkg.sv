@@ -173,7 +173,7 @@ package ddr3_pkg;
   } ddr3_lim_t;
 
   // Limits that follow the tracked mode of a rank; where there are two, index 0 has the burst
-  // term 4 (BL8 and on-the-fly bursts) and index 1 the burst term 2 (BC4 fixed in MR0).
+  // term 4 and index 1 the burst term 2 (rtw: a chopped RD; wr, wtr, wra: a WR under BC4 fixed).
   typedef struct packed {
     logic [DT_CNT_W-1:0]      rcd;  // tRCD - AL
     logic [DT_CNT_W-1:0]      rtp;  // AL + max(tRTP, 4)
@@ -208,8 +208,8 @@ package ddr3_pkg;
     ddr3_rank_slots_t self_ref;
     ddr3_rank_slots_t cke_low;
     ddr3_rank_slots_t reserved;
-    // RD or WR whose burst term BL/2 is 2: only when the rank's MR0 selects BC4 fixed. A burst
-    // chopped on the fly is timed as a BL8.
+    // RD or WR whose burst term BL/2 is 2: a RD chopped by the rank's MR0 (BC4 fixed) or on the
+    // fly (A12 low); a WR only under BC4 fixed, its on-the-fly chop timed as a BL8.
     ddr3_rank_slots_t short_burst;
     logic [DT_MAX_PHASES-1:0] ap;
     logic [DT_MAX_PHASES-1:0][DT_BANKS-1:0] bank_hit;  // one-hot bank address

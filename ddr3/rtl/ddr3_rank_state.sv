@@ -15,6 +15,7 @@ module ddr3_rank_state
     input  logic           [PHASES-1:0]                                   act_i,
     input  logic           [PHASES-1:0]                                   rd_i,
     input  logic           [PHASES-1:0]                                   wr_i,
+    // Burst term 2: of a RD when it is chopped (BC4 fixed or on the fly), of a WR under BC4 fixed.
     input  logic           [PHASES-1:0]                                   short_burst_i,
     input  logic           [PHASES-1:0]                                   ref_i,
     input  logic           [PHASES-1:0]                                   mrs_i,
@@ -75,11 +76,11 @@ module ddr3_rank_state
   logic        [ FawDepth-1:0][DT_CNT_W-1:0] act_cnt_d;
   logic        [ DT_CNT_W-1:0]               rd_cnt_q;
   logic        [ DT_CNT_W-1:0]               rd_cnt_d;
-  logic                                      rd_short_burst_q;
+  logic                                      rd_short_burst_q;  // the latest RD was chopped
   logic                                      rd_short_burst_d;
   logic        [ DT_CNT_W-1:0]               wr_cnt_q;
   logic        [ DT_CNT_W-1:0]               wr_cnt_d;
-  logic                                      wr_short_burst_q;
+  logic                                      wr_short_burst_q;  // the latest WR under BC4 fixed
   logic                                      wr_short_burst_d;
   logic        [ DT_CNT_W-1:0]               ref_cnt_q;
   logic        [ DT_CNT_W-1:0]               ref_cnt_d;
@@ -474,6 +475,8 @@ module ddr3_rank_state
       viol_o[slot][DR_TWTR] = rd_i[slot] && chk[DT_CNT_W];
       short_o[slot][DR_TWTR] = chk[DT_CNT_W-1:0];
 
+      // READ to WRITE takes the latest RD's own chop: a RD chopped on the fly ends its data two
+      // clocks sooner, as under BC4 fixed.
       chk = ddr3_dist_check(rd_ev, slot, rd_cnt_q, rtw_lims[rd_short_burst_at[slot]]);
       viol_o[slot][DR_TRTW] = wr_i[slot] && chk[DT_CNT_W];
       short_o[slot][DR_TRTW] = chk[DT_CNT_W-1:0];

@@ -45,11 +45,15 @@ NOP         1       1       1       no command
 Burst chop of a RD or WR (``bc4``), from the MR0 burst length of ``rank`` as tracked at the
 start of the DFI cycle (section 3.4.2 "Mode Register MR0"): BC4 fixed gives ``bc4 = 1``, BL8
 fixed gives 0, on-the-fly gives ``bc4 = !A12``. A reserved BL value counts as BL8.
-``bc4`` says what the controller asked for, and the history records it; it is not the burst
-term of the rules. The standard times a burst chopped on the fly as a BL8 (section 4.13 "READ
-to WRITE", section 4.14 "WRITE to READ" and "WRITE to PRECHARGE": the BC4 (OTF) rows share the
-BL8 values), so the burst term BL/2 of :doc:`rules` is 2 only when the rank's MR0 selects BC4
-fixed, and 4 otherwise (``short_burst`` below).
+``bc4`` says what the controller asked for, and the history records it. The burst term BL/2
+of :doc:`rules` (``short_burst`` below) follows the chop for a RD only. The TRTW term of a RD
+is 2 when the RD is chopped, by MR0 (BC4 fixed) or on the fly with A12 low, and 4 otherwise:
+READ to WRITE is RL + tCCD/2 + 2tCK - WL for a chopped RD and RL + tCCD + 2tCK - WL for a BL8
+(JEDEC DDR3 SDRAM Standard, section 4.13 "READ Operation", figure "READ (BC4) to WRITE (BC4)
+OTF"; tCCD is 4 nCK). The term of a WR is 2 only when the rank's MR0 selects BC4 fixed, because
+the standard times WRITE to READ and WRITE to PRECHARGE of a burst chopped on the fly as a BL8
+(section 4.14 "WRITE to READ" and "WRITE to PRECHARGE": the BC4 (OTF) rows share the BL8
+values); READ to PRECHARGE counts 4 for every RD.
 
 **Reserved encodings** (``DCMD_RSVD``): the standard gives every ``ras_n/cas_n/we_n``
 combination a meaning, so the reserved cases are MRS opcodes the standard marks reserved or
@@ -133,10 +137,12 @@ From the mode and the active configuration the unit computes, in D, every limit 
 executed command per rank by the rule of :doc:`rules`, CKE falls and rises, PDE, SRX, CKE-low
 and reserved commands, the one-hot bank and which earlier slots address the same bank), so
 that every compare of stage E starts from flops. Among them, per rank and slot,
-``short_burst``: a RD or WR the rank executes while its MR0 (at the start of the cycle) selects
-BC4 fixed, whose burst term is 2; every other RD or WR, BL8 or on the fly with A12 high or low,
-has the burst term 4. It follows each rank's own MR0, so one RD or WR to several ranks may have
-a different burst term on each. The whole configuration a cycle's commands are checked against is
+``short_burst``, the burst term 2: a RD the rank executes chopped by its MR0 (at the start of
+the cycle), BC4 fixed or on the fly with A12 low, or a WR it executes while its MR0 selects BC4
+fixed. A RD of BL8 (BL8 fixed, or on the fly with A12 high) and a WR under BL8 or on the fly,
+A12 high or low, have the burst term 4. It follows each rank's own MR0, so one RD or WR to
+several ranks may have a different burst term on each (``bc4`` is the chop on ``rank``).
+The whole configuration a cycle's commands are checked against is
 thus the one active in their D cycle: one set per cycle, and a COMMIT applies from the
 commands of the next D cycle.
 
@@ -150,5 +156,5 @@ Test points
 * MRS to MR0, MR1, MR2 changing CL, CWL, AL, BL and nWR, on one rank of two; the first MRS
   replacing the configured value; configured values back after ``dfi_reset_n`` low.
 * ``short_burst`` for RD and WR under BL8, BC4 fixed and on the fly with A12 low and high
-  (set only for BC4 fixed, while ``bc4`` follows A12), and for one command to two ranks whose
-  MR0 differ.
+  (for a RD set with ``bc4``, for a WR only under BC4 fixed), and for one command to two ranks
+  whose MR0 differ.

@@ -64,17 +64,21 @@ burst term. Events per rank: the last four ACTs; RD with its burst term; WR with
 term; REF (not SRE); MRS; ZQ with its kind (ZQCL while the initialisation is pending, ZQCL,
 ZQCS); CKE change with its kind (fall, PDX, SRX); the refresh debt and its tREFI clock
 (`Refresh debt`_). The burst term of a RD or WR is ``short_burst`` of the mode unit
-(:doc:`decode`), decoded in D: 2 when the rank's MR0 selects BC4 fixed, else 4.
+(:doc:`decode`), decoded in D: 2 for a RD chopped by MR0 (BC4 fixed) or on the fly (A12 low)
+and for a WR while the rank's MR0 selects BC4 fixed, else 4.
 
 Rules
 -----
 
-"Bus command" is an executed bus command; PDE is a CKE fall without REF to the rank. BL/2, the
-burst term of the turnaround and recovery rules, is 2 only when the rank's MR0 selects BC4
-fixed; it is 4 for BL8 and for on-the-fly bursts whether A12 chops them or not, because the
-standard times an on-the-fly BC4 as a BL8 (section 4.13 "READ to WRITE" and section 4.14
-"WRITE to READ" and "WRITE to PRECHARGE": the BC4 (OTF) rows share the BL8 values; only BC4
-set by MRS uses the shorter ones). Limits are the configuration's, in nCK;
+"Bus command" is an executed bus command; PDE is a CKE fall without REF to the rank. BL/2 is
+the burst term of the earlier command. The TRTW term of a RD is 2 when the RD is chopped, by
+MR0 (BC4 fixed) or on the fly with A12 low, and 4 otherwise (JEDEC DDR3 SDRAM Standard,
+section 4.13 "READ Operation", figure "READ (BC4) to WRITE (BC4) OTF": RL + tCCD/2 + 2tCK - WL
+for a chopped RD, RL + tCCD + 2tCK - WL for a BL8, tCCD being 4 nCK). The term of a WR, in
+TWTR, TWR and the tRP after a WRA, is 2 only when the rank's MR0 selects BC4 fixed; it is 4
+for BL8 and for on-the-fly bursts whether A12 chops them or not, because the standard times a
+write chopped on the fly as a BL8 (section 4.14 "WRITE to READ" and "WRITE to PRECHARGE": the
+BC4 (OTF) rows share the BL8 values). Limits are the configuration's, in nCK;
 AL, CL, CWL, WL, RL and nWR the rank's tracked mode (:doc:`decode`).
 
 ========================= ============================================ ================================= ==========================================
@@ -108,7 +112,8 @@ fault                     checked at                                   violated 
 ``TCCD`` (13)             RD; WR                                       d(RD, rank) < tCCD;               4.13, 4.14; 13.3
                                                                        d(WR, rank) < tCCD
 ``TWTR`` (14)             RD                                           d(WR, rank) < WL + BL/2 + tWTR    4.14, "WRITE to READ"
-``TRTW`` (15)             WR                                           d(RD, rank) < RL + BL/2 + 2 - WL  4.13, "READ to WRITE"
+``TRTW`` (15)             WR                                           d(RD, rank) < RL + BL/2 + 2 - WL  4.13 "READ Operation", figure
+                                                                       (BL/2 the RD's: 2 when chopped)   "READ (BC4) to WRITE (BC4) OTF"
 ``TRFC`` (16)             bus command                                  d(REF, rank) < tRFC               4.15 "Refresh Command"
 ``TMRD`` (17)             MRS                                          d(MRS, rank) < tMRD               3.4.1 "Mode Register Set"
 ``TMOD`` (18)             bus command other than MRS; PDE              d(MRS, rank) < tMOD               3.4.1; 4.17 (tMRSPDEN = tMOD)
@@ -128,11 +133,15 @@ Notes:
 
 * tRCD - AL and the other limits are floored at 0. AL + max(tRTP, 4): the 8n prefetch makes
   the burst term 4 nCK for BL8 and BC4 alike (section 4.13, "READ to PRECHARGE").
-* The latest event of a class dominates: with tCCD of 4 nCK met, an earlier write's burst
-  ends no later than the latest one's, so only the latest event's burst term is kept.
-* A burst chopped on the fly (A12 low) still counts 4 nCK in every turnaround and recovery
-  rule; ``bc4`` in the decoded command and the history says what the controller asked for.
-  The latest event of a class keeps its burst term (2 or 4) with it.
+* The latest event of a class dominates: with tCCD of 4 nCK met, an earlier read's or
+  write's burst ends no later than the latest one's, so only the latest event's burst term is
+  kept.
+* A RD chopped on the fly (A12 low) counts 2 nCK in READ to WRITE, as under BC4 fixed; a WR
+  chopped on the fly still counts 4 nCK in WRITE to READ, WRITE to PRECHARGE and the tRP after
+  a WRA, and READ to PRECHARGE counts 4 for every RD. ``bc4`` in the decoded command and the
+  history is the chop on ``rank``; each rank of a command takes the chop of its own MR0. The
+  latest event of a class keeps its burst term (2 or 4) with it, also across an MRS that
+  changes MR0.
 * The tRAS lockout of an auto-precharge (the internal precharge waits for tRAS) is covered
   by tRC at the next ACT.
 * tZQinit applies to the first ZQCL after a DRAM reset seen by the checker; after ``rst_ni``
@@ -261,7 +270,8 @@ Test points
 
 Every rule at L and L - 1 nCK with the earlier event in an earlier cycle and in an earlier slot
 of the same cycle, for every slot pair; every rule with each of BL8, BC4 fixed and BC4 by A12
-(timed as BL8: at the BL8 limit and one below it), AL 0, CL-1 and CL-2 where the limit uses
+(a RD chopped by A12 at the chopped limit of read to write, a WR chopped by A12 at the BL8
+limit, and one below each), AL 0, CL-1 and CL-2 where the limit uses
 them; the burst term of a write or read kept across an MRS that changes MR0's BL; PREA with one
 violating bank among several; a command to one rank while another is in power-down or
 self-refresh; CKE changes at slot 0; reset in operation; a COMMIT between two commands of one

@@ -23,8 +23,11 @@ Method
   time per bank and rank, set from the standard's command-to-command delays when a command
   is issued (with the tRAS lockout of auto-precharge and the power-down entry delays the
   checker does not check), and issues a command in the nCK it becomes legal often enough
-  that every rule is met exactly at its boundary, in every slot. It times a burst chopped on
-  the fly (A12 low) as a BL8 and uses BL/2 = 2 only under BC4 fixed. It counts each rank's
+  that every rule is met exactly at its boundary, in every slot. It spaces a WR after a RD
+  by the RD's read-to-write term: 2 under BC4 fixed; for a RD chopped on the fly (A12 low) 2
+  with ``chopped_rd`` set, else the BL8 term 4 (legal, 2 nCK more than needed); 4 for a BL8.
+  A WR's burst term is 2 only under BC4 fixed (a WR chopped on the fly is timed as a BL8, as
+  is every RD to PRECHARGE). It counts each rank's
   refresh debt as :doc:`rules` defines it (armed by the first REF, SRX or ACT, a tick per
   tREFI of counted nCK, paused in self-refresh, a tick and a REF in one slot cancelling) and
   never lets it pass 8: now and then it postpones a REF to the last legal nCK (the slot of the
@@ -39,8 +42,9 @@ Method
   and at L - 1 (one fault of that rule, shortfall 1), the earlier event in every slot q of
   its cycle, under the default limits (pairs across cycles), small limits (pairs inside one
   DFI cycle), both lengthened by 0 to PHASES - 1 nCK so that every slot pair (q, p) occurs,
-  and the mode variants AL = CL - 1, AL = CL - 2 with BC4 fixed, and BC4 by A12 (timed as
-  BL8). Burst-term cases put every rule with BL/2 (tWR at PRE and PREA, tRP at ACT and REF
+  and the mode variants AL = CL - 1, AL = CL - 2 with BC4 fixed, and BC4 by A12 (a RD at
+  the chopped read-to-write limit, a WR timed as BL8). Burst-term cases put every rule with
+  BL/2 (tWR at PRE and PREA, tRP at ACT and REF
   after a WRA, tWTR, read to write) at L - 1 and L with bursts chopped on the fly and with BC4
   fixed, the burst in every slot, across DFI cycles and, for the read-to-write turnaround (the
   only one whose limit can be below PHASES: the others are at least WL + 3 nCK), within one
@@ -134,8 +138,9 @@ model                   truth table, burst chop by mode, CKE events, MR0/MR2 fie
                         DDR3-1600K; every directed case hits its rule; the legal
                         controller raises no fault at PHASES 1, 2, 4 and RANKS 1, 2,
                         also with on-the-fly and BC4 fixed bursts and a short tREFI; the
-                        burst term (BC4 on the fly as BL8, BC4 fixed as 2, kept across an
-                        MRS) of tWTR, read to write, tWR and WRA to ACT; the refresh debt
+                        burst term (BC4 fixed as 2, a RD chopped on the fly as 2 in read
+                        to write, a WR chopped on the fly as BL8, kept across an MRS) of
+                        tWTR, read to write, tWR and WRA to ACT; the refresh debt
                         armed by the first ACT after a DRAM reset and after ``rst_ni``, not
                         by an initialisation; validation reasons; history freeze and record
 rules: rule_<rule>      one case per rule family (30, the refresh debt armed by the first
@@ -143,11 +148,11 @@ rules: rule_<rule>      one case per rule family (30, the refresh debt armed by 
                         and variant above, design = model every cycle
 rules: burst_term...    every rule with BL/2 (tWR at PRE and PREA, WRA to ACT and to REF,
                         tWTR, read to write) at L - 1 (one fault, shortfall 1) and L (none):
-                        on-the-fly bursts chopped by A12 at the BL8 limit, BC4 fixed at its
-                        shorter one, the burst in every slot, across cycles and (read to
-                        write) within one; the burst term kept across an MRS to MR0; a
-                        WR and a RD to two ranks whose MR0 differ: the fault on the
-                        on-the-fly rank alone
+                        WRs chopped by A12 at the BL8 limit, RDs chopped by A12 and BC4
+                        fixed at the shorter one, the burst in every slot, across cycles
+                        and (read to write) within one; the burst term kept across an
+                        MRS to MR0; a WR and a RD to two ranks whose MR0 differ: the
+                        fault on the on-the-fly rank alone
 rules: refresh_arm...   after ``rst_ni`` alone an ACT and no REF (fault at 9 x tREFI),
                         an ACT and a REF at 9 x tREFI (none), the ACT in every slot; an
                         initialisation of more than 9 x tREFI after a DRAM reset and after

@@ -33,6 +33,7 @@ class CtrlRank:
     act_ok: int = 0  # tRRD, tFAW
     rd_ok: int = 0  # tCCD, tWTR
     wr_ok: int = 0  # tCCD, read to write
+    rd_chop_wr_at: int | None = None  # read-to-write limit of the latest RD if it was chopped
     any_ok: int = 0  # tRFC, tZQ, tXP, tXS
     rd_any_ok: int = 0  # tXSDLL
     nonmrs_ok: int = 0  # tMOD
@@ -66,13 +67,16 @@ class LegalController:
     'zq', 'bc4', 'ap', 'prea', 'pre_idle', 'nop'), ref_slack (0..1: REF gaps of up to ref_slack x
     9 x tREFI, never past the nCK at which the refresh debt would exceed 8; some REFs go at that
     last legal nCK, some are pulled in), p_violate (chance
-    per slot that commands are eligible one nCK early: injected violations).
+    per slot that commands are eligible one nCK early: injected violations), chopped_rd (a WR
+    may follow a chopped RD, BC4 fixed or on the fly with A12 low, at the read-to-write term 2;
+    off: a RD chopped on the fly is spaced from a WR as a BL8, legal but 2 nCK more than it
+    needs).
     """
 
     def __init__(self, phases: int, ranks: int, cfg: Config, seed: int, row_w: int = 16,
                  p_issue: float = 0.7, p_idle: float = 0.2, features=None,
                  ref_slack: float = 0.5, start_cke_low: bool = True,
-                 p_violate: float = 0.0):
+                 p_violate: float = 0.0, chopped_rd: bool = False):
         self.phases = phases
         self.ranks = ranks
         self.cfg = cfg
@@ -86,6 +90,8 @@ class LegalController:
         # Chance per slot that commands become eligible one nCK early: a violation of one
         # nCK in the middle of legal traffic (the model decides which rule, if any).
         self.p_violate = p_violate
+        self.chopped_rd = chopped_rd
+        self.chopped_rd_to_wr = 0  # WRs issued at the read-to-write limit of a chopped RD
         self.slack = 0
         self.now = 0  # nCK of the next slot
         self.rank = [CtrlRank() for _ in range(ranks)]
@@ -460,20 +466,26 @@ class LegalController:
             a12 = 0 if chop else 1
             if bl_mode != BL_OTF:
                 a12 = self.rng.getrandbits(1)  # ignored by the DRAM outside on-the-fly mode
-            # BL/2 is 2 only under BC4 fixed: a burst chopped on the fly times as a BL8.
+            # BL/2 of a WR is 2 only under BC4 fixed: a write chopped on the fly times as a
+            # BL8. The read-to-write term of a RD is 2 when the RD is chopped, BC4 fixed or on
+            # the fly with A12 low (with chopped_rd; else the BL8 spacing).
             half = 2 if bl_mode == BL_BC4 else 4
+            rd_half = 2 if chop and self.chopped_rd else half
             ap = int("ap" in self.features and self.rng.random() < 0.2)
             column = self.rng.getrandbits(10) & ~0x7
             if cmd == RD:
                 name = "RDA" if ap else "RD"
                 rank.rd_ok = max(rank.rd_ok, now + cfg.t_ccd)
-                rank.wr_ok = max(rank.wr_ok, now + max(rl + half + 2 - wl, 1))
+                rank.wr_ok = max(rank.wr_ok, now + max(rl + rd_half + 2 - wl, 1))
+                rank.rd_chop_wr_at = now + max(rl + 2 + 2 - wl, 1) if chop else None
                 pre_at = now + al + max(cfg.t_rtp, 4)
                 bk.pre_ok = max(bk.pre_ok, pre_at)
                 rank.pde_ok = max(rank.pde_ok, now + rl + 4 + 1)
                 auto_at = pre_at
             else:
                 name = "WRA" if ap else "WR"
+                if rank.rd_chop_wr_at == now:
+                    self.chopped_rd_to_wr += 1
                 rank.wr_ok = max(rank.wr_ok, now + cfg.t_ccd)
                 rank.rd_ok = max(rank.rd_ok, now + wl + half + cfg.t_wtr)
                 bk.pre_ok = max(bk.pre_ok, now + wl + half + cfg.t_wr)

@@ -7,8 +7,9 @@ counters): a distance is the difference of two times, and "no event yet" never v
 from dataclasses import dataclass, field
 
 from .decode import Decoded, decode_slot
-from .defs import (ACT, BANKS, BL_BC4, BL_BL8, BL_RSVD, F, MRS, NOP, PRE, PREA, RD, REF, RSVD,
-                   SRE, WR, ZQCL, ZQCS, Config, mr0_cl, mr0_nwr, mr1_al_mode, mr2_cwl)
+from .defs import (ACT, BANKS, BL_BC4, BL_BL8, BL_OTF, BL_RSVD, F, MRS, NOP, PRE, PREA, RD,
+                   REF, RSVD, SRE, WR, ZQCL, ZQCS, Config, mr0_cl, mr0_nwr, mr1_al_mode,
+                   mr2_cwl)
 
 UNKNOWN, IDLE, OPEN, AUTO = range(4)
 # CKE change kinds and ZQ kinds.
@@ -62,7 +63,7 @@ class RankState:
     banks: list = field(default_factory=lambda: [BankState() for _ in range(BANKS)])
     acts: list = field(default_factory=list)  # times of the latest four ACTs
     t_rd: int | None = None
-    rd_half: int = 4  # burst term BL/2 of the latest RD
+    rd_half: int = 4  # READ-to-WRITE burst term of the latest RD: 2 when it was chopped
     t_wr: int | None = None
     wr_half: int = 4  # burst term BL/2 of the latest WR
     t_ref: int | None = None
@@ -289,13 +290,19 @@ class RulesModel:
                       floor0(mode["rl"] + rs.rd_half + 2 - mode["wl"]))
             if bank.state == UNKNOWN:
                 bank.state = OPEN
-            # BL/2 is 2 only under BC4 fixed in the rank's MR0: a burst chopped on the fly
-            # (A12 low) is timed as a BL8. The event keeps its burst term.
+            # The write-side terms (tWTR, tWR, WRA to ACT) count BL/2 as 2 only under BC4
+            # fixed in the rank's MR0: a WR chopped on the fly (A12 low) is timed as a BL8.
+            # The READ-to-WRITE term of a RD is 2 whenever the RD is chopped, by MR0 or on the
+            # fly with A12 low (JEDEC DDR3 SDRAM Standard, section 4.13 "READ Operation",
+            # READ (BC4) to WRITE (BC4) OTF: RL + tCCD/2 + 2tCK - WL). The event keeps its
+            # burst term.
             half = 2 if mode["bl_mode"] == BL_BC4 else 4
+            a12 = (dec.addr >> 12) & 1
+            chopped = mode["bl_mode"] == BL_BC4 or (mode["bl_mode"] == BL_OTF and not a12)
             if cmd == RD:
                 bank.t_rd = now
                 rs.t_rd = now
-                rs.rd_half = half
+                rs.rd_half = 2 if chopped else 4
             else:
                 bank.t_wr = now
                 bank.wr_half = half

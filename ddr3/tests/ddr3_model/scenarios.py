@@ -192,9 +192,17 @@ def _a12(cfg) -> int:
 
 
 def _half(cfg) -> int:
-    """BL/2 of the bursts of a case: 2 only under BC4 fixed; a burst chopped on the fly
-    (A12 low) is timed as a BL8."""
+    """BL/2 of the write bursts of a case (tWR, tWTR, WRA to ACT): 2 only under BC4 fixed; a
+    write chopped on the fly (A12 low) is timed as a BL8."""
     return 2 if cfg.bl_mode == BL_BC4 else 4
+
+
+def _rd_half(cfg, a12: int | None = None) -> int:
+    """READ-to-WRITE burst term of the reads of a case: 2 when the RD is chopped, by BC4 fixed
+    or on the fly with A12 low (JEDEC DDR3 SDRAM Standard, section 4.13 "READ Operation",
+    READ (BC4) to WRITE (BC4) OTF), else 4. a12: the RD's A12, by default that of _a12()."""
+    a12 = _a12(cfg) if a12 is None else a12
+    return 2 if cfg.bl_mode == BL_BC4 or (cfg.bl_mode == BL_OTF and not a12) else 4
 
 
 def make_trcd(phases, ranks, cfg, q, short):
@@ -347,7 +355,7 @@ def make_twtr(phases, ranks, cfg, q, short):
 def make_trtw(phases, ranks, cfg, q, short):
     s = _sched(phases, ranks, cfg)
     t0 = _place(phases, q, START + 30)
-    limit = cfg.cl + _half(cfg) + 2 - cfg.cwl
+    limit = cfg.cl + _rd_half(cfg) + 2 - cfg.cwl
     if limit - short < 1:
         return None
     s.at(START, ACT, bank=0)
@@ -518,7 +526,8 @@ RULE_MAKERS = [make_trcd, make_trp, make_trp_prea_ref, make_trp_rda, make_trp_wr
 
 
 # ---------------------------------------------------------------------------------------------
-# Burst term BL/2: on-the-fly bursts chopped by A12 are timed as BL8, BC4 fixed by MR0 is not
+# Burst term BL/2: a WR chopped on the fly by A12 is timed as BL8, BC4 fixed by MR0 is not; a
+# RD chopped either way has the read-to-write term 2
 # ---------------------------------------------------------------------------------------------
 COVER_BURST = "top.burst_term"
 COVER_REFRESH = "top.refresh_arm"
@@ -554,9 +563,10 @@ TWO_RANK_MODES = {"r0_otf_r1_bc4": 1, "r0_bc4_r1_otf": 0}
 def burst_cover_bins(phases: int, ranks: int = 1, legal: bool = False) -> list:
     """Bins of top.burst_term a build can hit: (rule, mode, where, short or at). legal: those
     a committable configuration reaches. The speed bins' CL/CWL pairs have CL - CWL at most 4
-    and at least 0, so the read-to-write limit is 4 or more (BC4 fixed) or 6 or more: inside one
-    DFI cycle only BC4 fixed at L - 1 = 3 nCK at PHASES 4, and the kept cases (CL 16 with CWL
-    5, for a turnaround longer than RDA, MRS and ACT) need a pair no speed bin has."""
+    and at least 0, so the read-to-write limit of a chopped RD (BC4 fixed, or on the fly with
+    A12 low) is 4 or more: inside one DFI cycle only L - 1 = 3 nCK at PHASES 4, and the kept
+    cases (CL 16 with CWL 5, for a turnaround longer than RDA, MRS and ACT) need a pair no
+    speed bin has."""
     bins = [(maker.__name__.replace("make_", ""), mode, "across", kind)
             for maker in BURST_MAKERS for mode in BURST_MODES for kind in ("short", "at")]
     if phases > 1:
@@ -569,7 +579,7 @@ def burst_cover_bins(phases: int, ranks: int = 1, legal: bool = False) -> list:
                  for kind in ("short", "at")]
     if legal:
         bins = [b for b in bins if not (b[0] == "trtw" and b[2] == "kept")
-                and (b[2] != "within" or (phases == 4 and b[1] == "bc4" and b[3] == "short"))]
+                and (b[2] != "within" or (phases == 4 and b[3] == "short"))]
     return bins
 
 
@@ -637,12 +647,12 @@ def _make_twtr_two_ranks(phases, ranks, cfg, q, short, bc4_rank):
 
 def burst_cases(phases: int, ranks: int = 1, hist_depth: int = 64) -> list:
     """Every rule with a burst term (tWR at PRE and PREA, tRP after a WRA at ACT and REF, tWTR,
-    read to write) at L - 1 and L under on-the-fly bursts chopped by A12 (the BL8 limit) and
-    under BC4 fixed (the shorter one), the earlier burst in every slot; pairs
-    across DFI cycles, and within one cycle where the limit allows it (only the read-to-write
-    turnaround: the others are at least WL + 3 nCK, with WL at least 5); the burst term kept
-    across an MRS that changes MR0's burst length; with two ranks, one WR and RD to both whose
-    MR0 differ."""
+    read to write) at L - 1 and L under on-the-fly bursts chopped by A12 (the BL8 limit for a
+    WR, the chopped term 2 for the RD of the read-to-write turnaround) and under BC4 fixed (the
+    shorter one), the earlier burst in every slot; pairs across DFI cycles, and within one
+    cycle where the limit allows it (only the read-to-write turnaround: the others are at
+    least WL + 3 nCK, with WL at least 5); the burst term kept across an MRS that changes
+    MR0's burst length; with two ranks, one WR and RD to both whose MR0 differ."""
     base = default_config(hist_depth)
     cases = []
     for mode, bl_mode in BURST_MODES.items():
@@ -655,7 +665,7 @@ def burst_cases(phases: int, ranks: int = 1, hist_depth: int = 64) -> list:
                                              "across", q, short))
         for cwl in range(5, 13):
             small = base.copy(bl_mode=bl_mode, cl=5, cwl=cwl)
-            limit = small.cl + _half(small) + 2 - small.cwl
+            limit = small.cl + _rd_half(small) + 2 - small.cwl
             for short in (1, 0):
                 distance = limit - short
                 if distance < 1:
@@ -675,6 +685,44 @@ def burst_cases(phases: int, ranks: int = 1, hist_depth: int = 64) -> list:
                 for short in (1, 0):
                     case = _make_twtr_two_ranks(phases, ranks, base, q, short, bc4_rank)
                     cases.append(_burst_case(case, "twtr", mode, "two_ranks", q, short))
+    return cases
+
+
+# ---------------------------------------------------------------------------------------------
+# READ to WRITE after a RD chopped on the fly (A12 low), not chopped (A12 high), BC4 fixed
+# ---------------------------------------------------------------------------------------------
+# (name, MR0 burst mode of the MRS, A12 of the RD, its read-to-write burst term)
+TRTW_CHOP_MODES = (("otf_a12lo", BL_OTF, 0, 2), ("otf_a12hi", BL_OTF, 1, 4),
+                   ("bc4", BL_BC4, 1, 2))
+
+
+def trtw_chop_cases(phases: int, ranks: int = 1, hist_depth: int = 64,
+                    cls=(11, 12, 13, 14)) -> list:
+    """After a DRAM reset: an MRS to MR0 (burst mode, CAS latency cl, WR 12), an ACT to bank 0
+    20 nCK later, a RD to bank 0 20 nCK after that, and a WR to bank 0 with A12 low at the
+    READ-to-WRITE limit RL + BL/2 + 2 - WL (CWL 8 and AL 0 of the reset configuration: no
+    fault) or one nCK short of it (one TRTW, shortfall 1). BL/2 is 2 for a RD chopped on the
+    fly (A12 low) or by BC4 fixed, 4 for an on-the-fly RD with A12 high (JEDEC DDR3 SDRAM
+    Standard, section 4.13 "READ Operation", READ (BC4) to WRITE (BC4) OTF): 7 and 9 nCK at
+    CL 11. The RD in every slot; CL 11 to 14 put the WR in every slot after it."""
+    cfg = default_config(hist_depth)
+    cases = []
+    for mode, bl_mode, a12, half in TRTW_CHOP_MODES:
+        for cl in cls:
+            limit = cl + half + 2 - cfg.cwl
+            for q in range(phases):
+                for short in (1, 0):
+                    s = _sched(phases, ranks, cfg)
+                    t_mrs = _place(phases, q, START)
+                    s.at(t_mrs, MRS, bank=0, addr=mr0_opcode(bl_mode, cl, 12))
+                    s.at(t_mrs + 20, ACT, bank=0, addr=0x1A5)
+                    t_rd = t_mrs + 40
+                    s.at(t_rd, RD, bank=0, addr=0x40, a12=a12)
+                    s.at(t_rd + limit - short, WR, bank=0, addr=0x88, a12=0)
+                    kind = "short" if short else "at"
+                    cases.append(Case(f"trtw_chop_{mode}_cl{cl}_q{q}_{kind}", s,
+                                      F["TRTW"] if short else None, short, slot_q=q,
+                                      family="trtw_chop"))
     return cases
 
 
@@ -856,26 +904,25 @@ def state_cases(phases: int, ranks: int = 1, hist_depth: int = 64) -> list:
     if ranks > 1:
         cases += multi_rank_cases(phases, ranks, cfg)
 
-    # Mode changes by MRS: CL and CWL change the read-to-write limit; BC4 by A12.
+    # Mode changes by MRS: CL and CWL change the read-to-write limit, on the fly with the RD
+    # chopped by A12 low (burst term 2) and not chopped (A12 high, burst term 4).
     for new_cl, new_cwl in ((5, 8), (14, 5)):
-        s = _sched(phases, ranks, cfg)
-        s.at(START, MRS, bank=0, addr=mr0_opcode(BL_OTF, new_cl, 12))
-        s.at(START + cfg.t_mrd, MRS, bank=2, addr=mr2_opcode(new_cwl))
-        t_act = START + cfg.t_mrd + cfg.t_mod
-        s.at(t_act, ACT, bank=0)
-        t_rd = t_act + cfg.t_rcd
-        s.at(t_rd, RD, bank=0, a12=0)
-        limit = max(new_cl + 4 + 2 - new_cwl, 0)  # chopped on the fly: timed as BL8
-        if limit >= 2:
-            s.at(t_rd + limit - 1, WR, bank=0)
-            cases.append(Case(f"mode_cl{new_cl}_cwl{new_cwl}_short", s, F["TRTW"], 1))
-        s = _sched(phases, ranks, cfg)
-        s.at(START, MRS, bank=0, addr=mr0_opcode(BL_OTF, new_cl, 12))
-        s.at(START + cfg.t_mrd, MRS, bank=2, addr=mr2_opcode(new_cwl))
-        s.at(t_act, ACT, bank=0)
-        s.at(t_rd, RD, bank=0, a12=0)
-        s.at(t_rd + max(limit, 1), WR, bank=0)
-        cases.append(Case(f"mode_cl{new_cl}_cwl{new_cwl}_at", s, None))
+        for a12, suffix in ((0, ""), (1, "_a12hi")):
+            t_act = START + cfg.t_mrd + cfg.t_mod
+            t_rd = t_act + cfg.t_rcd
+            limit = max(new_cl + (4 if a12 else 2) + 2 - new_cwl, 0)
+            for short in (1, 0):
+                if max(limit, 1) - short < 1:
+                    continue
+                s = _sched(phases, ranks, cfg)
+                s.at(START, MRS, bank=0, addr=mr0_opcode(BL_OTF, new_cl, 12))
+                s.at(START + cfg.t_mrd, MRS, bank=2, addr=mr2_opcode(new_cwl))
+                s.at(t_act, ACT, bank=0)
+                s.at(t_rd, RD, bank=0, a12=a12)
+                s.at(t_rd + max(limit, 1) - short, WR, bank=0)
+                kind = "short" if short else "at"
+                cases.append(Case(f"mode_cl{new_cl}_cwl{new_cwl}{suffix}_{kind}", s,
+                                  F["TRTW"] if short else None, short))
     return cases
 
 

@@ -5,12 +5,14 @@ import pytest
 
 from ddr3_model.decode import Slot, decode_slot, encode, mrs_reserved
 from ddr3_model.defs import (ACT, BL_BC4, BL_BL8, BL_OTF, CMD_NAMES, F, MRS, PDE, PDX,
-                             PRE, PREA, RD, REF, SRE, SRX, WR, ZQCL, ZQCS,
+                             PRE, PREA, RD, REF, RSVD, SRE, SRX, WR, ZQCL, ZQCS,
                              default_config, mr0_cl, mr0_nwr, mr0_opcode, mr2_cwl,
                              mr2_opcode)
 from ddr3_model.legal_ctrl import LegalController
 from ddr3_model.rules import RulesModel, first_violation
-from ddr3_model.scenarios import burst_cases, refresh_cases, rule_cases, state_cases
+from ddr3_model.scenarios import (burst_cases, refresh_cases, rule_cases, state_cases,
+                                  trtw_chop_cases)
+from ddr3_model import top as T
 from ddr3_model.top import Access, CheckerModel, validate
 
 
@@ -173,7 +175,9 @@ def test_refresh_postponed_hand():
 
 
 def test_burst_term_hand():
-    # BL/2 is 2 only under BC4 fixed; a burst chopped on the fly (A12 low) times as a BL8.
+    # The write-side BL/2 is 2 only under BC4 fixed: a WR chopped on the fly (A12 low) times as
+    # a BL8. The READ-to-WRITE term of a RD is 2 whenever it is chopped (section 4.13, READ
+    # (BC4) to WRITE (BC4) OTF: RL + tCCD/2 + 2tCK - WL).
     otf = default_config().copy(bl_mode=BL_OTF)
     bc4 = default_config().copy(bl_mode=BL_BC4)
     chop = {"bc4_a12": 0}
@@ -183,9 +187,10 @@ def test_burst_term_hand():
         assert codes(run_times(2, {**base, 20 + limit: (RD, {})}, cfg)) == []
         result = run_times(2, {**base, 19 + limit: (RD, {})}, cfg)
         assert [(c, s) for _, c, s in result] == [(F["TWTR"], 1)], (cfg.bl_mode, a12)
-    # RD to WR: 11 + 4 + 2 - 8 = 9 on the fly, 11 + 2 + 2 - 8 = 7 under BC4 fixed.
-    for cfg, limit in ((otf, 9), (bc4, 7)):
-        base = {0: (ACT, {}), 20: (RD, chop)}
+    # RD to WR: 11 + 2 + 2 - 8 = 7 chopped on the fly (A12 low) and under BC4 fixed (A12 low
+    # or high); 11 + 4 + 2 - 8 = 9 on the fly with A12 high.
+    for cfg, a12, limit in ((otf, 0, 7), (otf, 1, 9), (bc4, 0, 7), (bc4, 1, 7)):
+        base = {0: (ACT, {}), 20: (RD, {"bc4_a12": a12})}
         assert codes(run_times(2, {**base, 20 + limit: (WR, {})}, cfg)) == []
         result = run_times(2, {**base, 19 + limit: (WR, {})}, cfg)
         assert [(c, s) for _, c, s in result] == [(F["TRTW"], 1)]
@@ -204,6 +209,22 @@ def test_burst_term_hand():
     # The decoded command still says the controller asked for a chop.
     rd = encode(RD, 1, 1, 1, bc4_a12=0)
     assert decode_slot(rd, 1, 1, 0, lambda r: BL_OTF).bc4 == 1
+
+
+@pytest.mark.parametrize("phases", [1, 2, 4])
+def test_trtw_chopped_on_the_fly_hand(phases):
+    # A DRAM reset; MRS to MR0 with A[1:0] = 01 (on the fly), CL 11, WR 12; ACT to bank 0 20 nCK
+    # later; RD to bank 0 20 nCK after it. CWL 8, AL 0: a RD chopped by A12 low allows the WR
+    # RL + 2 + 2 - WL = 7 nCK after it; at 6 one TRTW, shortfall 1, in the WR's nCK. With A12
+    # high the RD is a BL8: 9 (none) and 8 (shortfall 1). BC4 fixed (A[1:0] = 10): 7 and 6.
+    for bl_mode, a12, limit in ((BL_OTF, 0, 7), (BL_OTF, 1, 9), (BL_BC4, 1, 7)):
+        for rd_at in range(40, 40 + phases):
+            base = {rd_at - 40: (MRS, {"bank": 0, "addr": mr0_opcode(bl_mode, 11, 12)}),
+                    rd_at - 20: (ACT, {}), rd_at: (RD, {"bc4_a12": a12})}
+            ok = run_times(phases, {**base, rd_at + limit: (WR, {"bc4_a12": 0})})
+            assert ok == [], (bl_mode, a12)
+            short = run_times(phases, {**base, rd_at + limit - 1: (WR, {"bc4_a12": 0})})
+            assert short == [(rd_at + limit - 1, F["TRTW"], 1)], (bl_mode, a12, short)
 
 
 def test_burst_term_kept_across_mrs_hand():
@@ -259,7 +280,8 @@ def test_first_violation_order():
 def test_directed_cases_hit_their_rule(phases):
     for ranks in (1, 2):
         cases = (rule_cases(phases, ranks) + state_cases(phases, ranks)
-                 + burst_cases(phases, ranks) + refresh_cases(phases, ranks))
+                 + burst_cases(phases, ranks) + refresh_cases(phases, ranks)
+                 + trtw_chop_cases(phases, ranks))
         for case in cases:
             _check_case(phases, ranks, case)
 
@@ -317,6 +339,21 @@ def test_legal_controller_burst_modes(phases, ranks):
         assert ctrl.issued.get("REF", 0) > 5
 
 
+@pytest.mark.parametrize("phases,ranks", [(1, 1), (2, 2), (4, 1)])
+def test_legal_controller_chopped_reads(phases, ranks):
+    # With chopped_rd a WR may follow a RD chopped on the fly by RL + 2 + 2 - WL: still no
+    # fault, and some WRs come exactly at that limit.
+    cfg = default_config().copy(t_refi=150, t_rfc=60, t_xs=70, bl_mode=BL_OTF)
+    ctrl = LegalController(phases, ranks, cfg, seed=phases + 5, chopped_rd=True)
+    model = RulesModel(phases, ranks)
+    model.step([Slot(cke=0, cs_n=(1 << ranks) - 1)] * phases, 0, cfg)
+    ctrl.dram_reset()
+    for _ in range(3000):
+        _, vec, viols = model.step(ctrl.next_cycle(), 1, cfg)
+        assert vec == 0, viols
+    assert ctrl.chopped_rd_to_wr > 0
+
+
 # ---------------------------------------------------------------------------------------------
 # Configuration, status and history
 # ---------------------------------------------------------------------------------------------
@@ -362,6 +399,112 @@ def test_history_freeze_and_record():
     assert model.responses[-1].err == 0
     model.step([cke, cke], 1, 0, Access(False, model.base + 8 * model.hist_valid()))
     assert model.responses[-1].err == 1
+
+
+RSVD_PINS = 20  # pins cycle P of the reserved MRS in the COMMIT cases below
+
+
+def _commit_around_reserved_mrs(phases, slot, offset, disabling, early_fault=False):
+    """The whole-checker model from reset: the staged copy is the reset configuration with
+    fault_en[RESERVED] cleared (disabling) or, after a COMMIT of that set, the reset
+    configuration (enabling); an MRS with BA = 4 in `slot` of pins cycle P; the COMMIT's S1
+    cycle is P + offset. early_fault: a reserved MRS 10 cycles before as well, under the reset
+    set. Returns the model and {cycle: (trig_o, fault_o, irq_o)} as the design shows them."""
+    model = CheckerModel(phases, 1, 16, 64)
+    idle = [Slot(cke=1, cs_n=1)] * phases
+    no_rsvd = default_config().fault_en & ~(1 << F["RESERVED"])
+    staged_fault_en = T.CFG_STAGED + T.CFG_FAULT_EN
+    accesses = {}  # S1 cycle -> access
+    if disabling:
+        accesses[1] = Access(True, staged_fault_en, no_rsvd)
+    else:
+        accesses[1] = Access(True, staged_fault_en, no_rsvd)
+        accesses[2] = Access(True, T.REG_COMMAND, T.CMD_COMMIT)
+        accesses[3] = Access(True, staged_fault_en, default_config().fault_en)
+    accesses[RSVD_PINS + offset] = Access(True, T.REG_COMMAND, T.CMD_COMMIT)
+    rsvd = list(idle)
+    rsvd[slot] = encode(MRS, 1, 1, 1, bank=4, addr=0x35)
+    shown = {}
+    for cycle in range(RSVD_PINS + 12):
+        pins = rsvd if cycle == RSVD_PINS or (early_fault and cycle == RSVD_PINS - 10) \
+            else idle
+        shown[cycle + 1] = model.step(pins, 1, 0, accesses.get(cycle))
+    return model, shown
+
+
+@pytest.mark.parametrize("phases", [1, 2, 4])
+@pytest.mark.parametrize("disabling", [True, False])
+def test_commit_around_reserved_mrs_hand(phases, disabling):
+    # The commands of pins cycle P have their D cycle in P + 1 and are checked against the set
+    # active in it: a COMMIT with S1 cycle X lands at the end of X, so P + 1 is under the new
+    # set exactly when X <= P. One RESERVED fault (E cycle P + 2) or none; trig_o in P + 3;
+    # counter, sticky bit, first-violation record (nCK time (P + 2) * PHASES + slot) and the
+    # history trigger with it. fault_o in cycle c + 1 is the sticky bits after E cycle c ANDed
+    # with the enables active in c.
+    pins = RSVD_PINS
+    for slot in range(phases):
+        for offset in range(-3, 4):
+            model, shown = _commit_around_reserved_mrs(phases, slot, offset, disabling)
+            s1 = pins + offset
+            fault = offset >= 1 if disabling else offset <= 0
+            trig = [c for c, out in shown.items() if out[0]]
+            assert trig == ([pins + 3] if fault else []), (slot, offset, trig)
+            assert model.counts[F["RESERVED"]] == int(fault)
+            assert sum(model.counts) == int(fault)
+            assert model.sticky == (int(fault) << F["RESERVED"])
+            assert (model.trig_seq is not None) == fault
+            if fault:
+                rec = model.record
+                assert (rec.code, rec.rank, rec.bank, rec.cmd, rec.slot, rec.addr,
+                        rec.shortfall, rec.time) == (F["RESERVED"], 0, 4, RSVD, slot, 0x35, 0,
+                                                     (pins + 2) * phases + slot)
+            else:
+                assert model.record is None
+            high = [c for c, out in shown.items() if out[1]]
+            if not fault:
+                want_high = []
+            elif disabling:
+                want_high = list(range(pins + 3, s1 + 2))
+            else:
+                want_high = list(range(pins + 3, pins + 13))
+            assert high == want_high, (slot, offset, high)
+
+
+@pytest.mark.parametrize("phases", [1, 2, 4])
+def test_fault_pin_falls_after_disabling_commit_hand(phases):
+    # A RESERVED fault at pins cycle P - 10 under the reset set: fault_o high from P - 7. A
+    # COMMIT that disables RESERVED, the only sticky code, lands at the end of its S1 cycle X:
+    # fault_o is still high in X + 1 and low from X + 2. The reserved MRS of pins cycle P is
+    # checked under the set of its D cycle P + 1.
+    pins = RSVD_PINS
+    for offset in range(-3, 4):
+        model, shown = _commit_around_reserved_mrs(phases, 0, offset, True, early_fault=True)
+        s1 = pins + offset
+        high = [c for c, out in shown.items() if out[1]]
+        assert high == list(range(pins - 7, s1 + 2)), (offset, high)
+        fault = offset >= 1
+        assert model.counts[F["RESERVED"]] == 1 + int(fault)
+        trig = [c for c, out in shown.items() if out[0]]
+        assert trig == [pins - 7] + ([pins + 3] if fault else [])
+
+
+def test_fault_pin_rises_after_enabling_commit_hand():
+    # RESERVED disabled while its sticky bit is set (the fault counted under the old set of its
+    # D cycle, S1 at P + 1): fault_o stays low. A COMMIT that enables RESERVED again, landing
+    # at the end of X, raises fault_o in X + 2.
+    model, shown = _commit_around_reserved_mrs(2, 0, 1, True)
+    assert model.sticky == 1 << F["RESERVED"] and not any(out[1] for out in shown.values())
+    idle = [Slot(cke=1, cs_n=1)] * 2
+    land = model.cycle + 3
+    accesses = {model.cycle: Access(True, T.CFG_STAGED + T.CFG_FAULT_EN,
+                                    default_config().fault_en),
+                land: Access(True, T.REG_COMMAND, T.CMD_COMMIT)}
+    high = []
+    while model.cycle < land + 6:
+        cycle = model.cycle
+        if model.step(idle, 1, 0, accesses.get(cycle))[1]:
+            high.append(cycle + 1)
+    assert high == list(range(land + 2, land + 7))
 
 
 def test_reset_in_operation_shows_no_cke_edge():

@@ -5,10 +5,10 @@ import random
 import cocotb
 
 from ddr3_model.decode import Slot
-from ddr3_model.defs import FAULT_NAMES, default_config
+from ddr3_model.defs import BL_OTF, FAULT_NAMES, default_config
 from ddr3_model.legal_ctrl import LegalController
 from ddr3_model.scenarios import (RULE_MAKERS, burst_cases, refresh_cases, rule_cases,
-                                  state_cases)
+                                  state_cases, trtw_chop_cases)
 from ddr3_rules_env import Mismatch, RulesEnv
 
 SEED = 11
@@ -86,6 +86,21 @@ async def burst_term_cases(dut):
 
 
 @cocotb.test()
+async def trtw_chop_cases_all_slots(dut):
+    """An MRS to MR0 (on the fly, or BC4 fixed), ACT, RD with A12 low or high, then a WR at the
+    READ-to-WRITE limit and one nCK short: burst term 2 for a RD chopped on the fly or by BC4
+    fixed, 4 with A12 high; CL 11 to 14 and the RD in every slot give every slot pair."""
+    env = RulesEnv(dut)
+    await env.start()
+    cases = trtw_chop_cases(env.phases, env.ranks)
+    pairs = {(case.slot_q, (max(case.schedule.commands) + case.schedule.offset()) % env.phases)
+             for case in cases}
+    if len(pairs) != env.phases ** 2:
+        raise Mismatch(f"trtw_chop cases cover slot pairs {sorted(pairs)} only")
+    await run_cases(env, cases, "trtw_chop_cases_all_slots")
+
+
+@cocotb.test()
 async def refresh_arm_cases(dut):
     """The refresh gap armed by the first ACT after rst_ni alone (fault at 9 x tREFI + 1, none
     for a REF at 9 x tREFI), not by an initialisation longer than 9 x tREFI after a DRAM reset
@@ -127,6 +142,30 @@ async def legal_traffic(dut):
                       ctrl.boundary_hits)
     await env.flush()
     env.check("legal_traffic")
+
+
+@cocotb.test()
+async def legal_traffic_chopped_reads(dut):
+    """Random legal traffic on the fly (no MRS, so the mode stays), RDs chopped by A12 low
+    followed by WRs as early as the read-to-write term 2 allows: no fault."""
+    env = RulesEnv(dut)
+    await env.start()
+    cfg = default_config().copy(t_refi=400, t_rfc=120, t_xs=130, bl_mode=BL_OTF)
+    ctrl = LegalController(env.phases, env.ranks, cfg, seed=SEED + 17, row_w=env.row_w,
+                           features={"ap", "prea", "bc4", "nop", "zq", "pd", "sr"},
+                           chopped_rd=True)
+    await env.cycle_step([Slot(cke=0, cs_n=(1 << env.ranks) - 1)] * env.phases, 0, cfg)
+    ctrl.dram_reset()
+    for _ in range({1: 6000, 2: 4000, 4: 3000}[env.phases]):
+        await env.cycle_step(ctrl.next_cycle(), 1, cfg)
+        if env.expected[-1][0]:
+            raise Mismatch(f"legal traffic faults in the model: {env.expected[-1][1]} "
+                           f"at cycle {env.cycle}")
+    await env.flush()
+    if not ctrl.chopped_rd_to_wr:
+        raise Mismatch("no WR at the read-to-write limit of a chopped RD")
+    dut._log.info("WRs at the read-to-write limit of a chopped RD: %d", ctrl.chopped_rd_to_wr)
+    env.check("legal_traffic_chopped_reads")
 
 
 @cocotb.test()

@@ -12,7 +12,8 @@ HERE = Path(__file__).resolve().parent
 RTL = HERE.parent.parent / "rtl"
 BUILDS = {"p1r1": (1, 1, 16), "p2r2": (2, 2, 14), "p4r1": (4, 1, 16)}
 CASES = ([m.__name__.replace("make_", "rule_") for m in RULE_MAKERS]
-         + ["state_and_mode_cases", "burst_term_cases", "refresh_arm_cases", "legal_traffic",
+         + ["state_and_mode_cases", "burst_term_cases", "trtw_chop_cases_all_slots",
+            "refresh_arm_cases", "legal_traffic", "legal_traffic_chopped_reads",
             "commit_under_traffic", "random_commands", "reset_in_operation",
             "perturbed_traffic"])
 # Cases that fail against the specification: (build, case) -> reason.

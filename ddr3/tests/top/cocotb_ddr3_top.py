@@ -7,11 +7,12 @@ import random
 
 import cocotb
 
-from ddr3_model.decode import Slot
-from ddr3_model.defs import FAULT_NAMES, NUM_FAULTS, default_config
+from ddr3_model.decode import Slot, encode
+from ddr3_model.defs import F, FAULT_NAMES, MRS, NUM_FAULTS, RSVD, WR, default_config
 from ddr3_model.legal_ctrl import LegalController
 from ddr3_model.scenarios import (COVER_BURST, COVER_REFRESH, burst_cases, burst_cover_bins,
-                                  refresh_cases, refresh_cover_bins, rule_cases, state_cases)
+                                  refresh_cases, refresh_cover_bins, rule_cases, state_cases,
+                                  trtw_chop_cases)
 from ddr3_model import top as T
 from ddr3_top_env import CASE_COVER, Mismatch, TopEnv, export_coverage, sample_slot_pair
 
@@ -448,6 +449,184 @@ async def perturbed_traffic(dut):
     if len(env.latencies) < 10:
         raise Mismatch(f"perturbed traffic: only {len(env.latencies)} violations")
     env.check("perturbed_traffic")
+
+
+async def _pins_cycles(env: TopEnv, last: int, pins_of, queue_at=None):
+    """Cycles up to and including `last`: the slots of each cycle from pins_of(cycle), a
+    COMMIT written so that it is handshaken in cycle queue_at (its S1 cycle queue_at + 1).
+    Returns the cycles in which the design shows trig_o and fault_o high."""
+    trig_seen, fault_seen = [], []
+    while env.model.cycle <= last:
+        cycle = env.model.cycle
+        if int(env.dut.trig_o.value):
+            trig_seen.append(cycle)
+        if int(env.dut.fault_o.value):
+            fault_seen.append(cycle)
+        if cycle == queue_at:
+            env._queue(True, T.REG_COMMAND, T.CMD_COMMIT)
+        await env.cycle(pins_of(cycle), 1, 0)
+    return trig_seen, fault_seen
+
+
+@cocotb.test()
+async def commit_fault_enable_boundary(dut):
+    """An MRS with BA = 4 (RESERVED) in each slot of pins cycle P, and a COMMIT that clears
+    fault_en[RESERVED] (or sets it again) with its S1 cycle from P - 3 to P + 3: the MRS is
+    checked under the set active in its D cycle P + 1, so it faults exactly when that set
+    enables RESERVED. trig_o in P + 3 or never, fault_o in every cycle, the counter, sticky
+    bit, first-violation record and history trigger read back. Then fault_o after a disabling
+    COMMIT while RESERVED is the only sticky code: high in the cycle after the landing, low
+    from the one after that; and after a COMMIT that enables it again: high from the second
+    cycle after the landing."""
+    env = await start(dut)
+    cke = env.all_ranks
+    idle = [Slot(cke=cke, cs_n=env.all_ranks)] * env.phases
+    full = default_config(env.depth).fault_en
+    no_rsvd = full & ~(1 << F["RESERVED"])
+    opcode = 0x35
+
+    def reserved_at(pins, slot):
+        rsvd = list(idle)
+        rsvd[slot] = encode(MRS, 1, cke, env.ranks, bank=4, addr=opcode)
+        return lambda cycle: rsvd if cycle == pins else idle
+
+    async def sets(active, staged):
+        # CLEAR and REARM first, so that nothing of one run reaches into the next.
+        await env.write(T.REG_COMMAND, T.CMD_CLEAR)
+        await env.write(T.REG_COMMAND, T.CMD_REARM)
+        await env.write(T.CFG_STAGED + T.CFG_FAULT_EN, active)
+        await env.write(T.REG_COMMAND, T.CMD_COMMIT)
+        await env.write(T.CFG_STAGED + T.CFG_FAULT_EN, staged)
+        await env.idle(2)
+
+    outcomes = []
+    failures = []
+    for disabling in (True, False):
+        for slot in range(env.phases):
+            for offset in range(-3, 4):
+                await sets(full if disabling else no_rsvd, no_rsvd if disabling else full)
+                pins = env.model.cycle + 5
+                s1 = pins + offset
+                trig_seen, fault_seen = await _pins_cycles(env, pins + 6,
+                                                           reserved_at(pins, slot), s1 - 1)
+                count, _ = await env.read(T.REG_FAULT_COUNT0 + F["RESERVED"])
+                sticky, _ = await env.read(T.REG_FAULT_STICKY)
+                info, _ = await env.read(T.REG_FV_INFO)
+                await read_record(env)
+                hist_trig, _ = await env.read(T.REG_HIST_TRIG)
+                fault = offset >= 1 if disabling else offset <= 0
+                if disabling:
+                    want_high = list(range(pins + 3, s1 + 2)) if fault else []
+                else:
+                    want_high = list(range(pins + 3, pins + 7)) if fault else []
+                want_info = (F["RESERVED"] | (4 << 12) | (RSVD << 16) | (slot << 20)
+                             | (1 << 31)) if fault else 0
+                got = (trig_seen, fault_seen, count, sticky, info, hist_trig >> 31)
+                want = ([pins + 3] if fault else [], want_high, int(fault),
+                        int(fault) << F["RESERVED"], want_info, int(fault))
+                rec = env.model.record
+                model_ok = (env.model.counts[F["RESERVED"]] == int(fault)
+                            and (rec is not None) == fault
+                            and (not fault or (rec.addr, rec.shortfall, rec.time)
+                                 == (opcode, 0, (pins + 2) * env.phases + slot)))
+                outcomes.append((disabling, slot, offset, fault))
+                if got != want or not model_ok or env.errors:
+                    failures.append(f"{'disabling' if disabling else 'enabling'} COMMIT, slot "
+                                    f"{slot}, S1 at P{offset:+d}: trig_o, fault_o cycles, "
+                                    f"counter, sticky, record info, history trigger {got}, "
+                                    f"expected {want} (model agrees: {model_ok}; "
+                                    f"{len(env.errors)} mismatches with the model"
+                                    f"{', first: ' + env.errors[0] if env.errors else ''})")
+                    env.errors = []
+    # fault_o after a COMMIT that disables the only sticky code, landing at the end of X.
+    for gap in (5, 6):
+        await sets(full, no_rsvd)
+        pins = env.model.cycle + 2
+        land = pins + gap
+        _, fault_seen = await _pins_cycles(env, land + 4, reserved_at(pins, 0), land - 1)
+        if fault_seen != list(range(pins + 3, land + 2)) or env.errors:
+            failures.append(f"fault_o high in {fault_seen} for a fault in pins cycle {pins} "
+                            f"and a disabling COMMIT landing at the end of {land}: expected "
+                            f"high from {pins + 3} to {land + 1}, low from {land + 2} "
+                            f"({len(env.errors)} mismatches with the model)")
+            env.errors = []
+        # The sticky bit stays set: a COMMIT that enables RESERVED again, landing at the end
+        # of X, raises fault_o in X + 2.
+        await env.write(T.CFG_STAGED + T.CFG_FAULT_EN, full)
+        land = env.model.cycle + 2
+        _, fault_seen = await _pins_cycles(env, land + 4, lambda cycle: idle, land - 1)
+        if fault_seen != list(range(land + 2, land + 5)) or env.errors:
+            failures.append(f"fault_o high in {fault_seen} after an enabling COMMIT landing "
+                            f"at the end of {land} with the sticky bit set: expected high "
+                            f"from {land + 2} ({len(env.errors)} mismatches with the model)")
+            env.errors = []
+    if failures:
+        raise Mismatch(f"{len(failures)} of {len(outcomes) + 4} runs: " + "; ".join(failures))
+    env.check("commit_fault_enable_boundary")
+    dut._log.info("(disabling, slot, S1 offset, RESERVED fault): %s", outcomes)
+
+
+@cocotb.test()
+async def trtw_chopped_on_the_fly(dut):
+    """MRS to MR0 (on the fly or BC4 fixed, CL 11 and more), ACT, RD with A12 low or high, a WR
+    at the READ-to-WRITE limit (none) and one nCK short (one TRTW, shortfall 1): a RD chopped
+    on the fly (A12 low) or by BC4 fixed has the burst term 2, one with A12 high 4. The RD in
+    every slot, the CAS latencies putting the WR in every slot; trig_o in the WR's pins cycle
+    + 3, the record, sticky bit and counter read back."""
+    env = await start(dut)
+    await env.write(T.REG_IRQ_ENABLE, 0x1F)
+    cases = trtw_chop_cases(env.phases, env.ranks, env.depth, cls=(11, 12, 13, 14)[:env.phases])
+    failures = []
+    for case in cases:
+        sched = case.schedule
+        if sched.cfg != env.model.active:
+            raise Mismatch(f"{case.name}: the case runs under the reset configuration")
+        t_wr = max(t for t, entry in sched.commands.items() if entry[0] == WR)
+        cycles = sched.build()
+        first = env.model.cycle
+        wr_pins = first + (t_wr + sched.offset()) // env.phases
+        wr_slot = (t_wr + sched.offset()) % env.phases
+        idle = [Slot(cke=0, cs_n=env.all_ranks)] * env.phases
+
+        def pins_of(cycle):
+            index = cycle - first
+            return cycles[index][0] if index < len(cycles) else idle
+
+        def reset_n_of(cycle):
+            return cycles[cycle - first][1] if cycle - first < len(cycles) else 0
+
+        trig_seen = []
+        while env.model.cycle < first + len(cycles) + 4:
+            cycle = env.model.cycle
+            if int(dut.trig_o.value):
+                trig_seen.append(cycle)
+            await env.cycle(pins_of(cycle), reset_n_of(cycle), 0)
+        count, _ = await env.read(T.REG_FAULT_COUNT0 + F["TRTW"])
+        info, _ = await env.read(T.REG_FV_INFO)
+        shortfall, _ = await env.read(T.REG_FV_SHORTFALL)
+        await read_record(env)
+        rec = env.model.record
+        if case.code is None:
+            want = ([], 0, 0, 0)
+            model_ok = rec is None
+        else:
+            want = ([wr_pins + 3], 1, F["TRTW"] | (WR << 16) | (wr_slot << 20) | (1 << 31), 1)
+            model_ok = (rec is not None and (rec.code, rec.cmd, rec.slot, rec.addr,
+                                             rec.shortfall)
+                        == (F["TRTW"], WR, wr_slot, 0x88, 1))
+        got = (trig_seen, count, info, shortfall)
+        await env.write(T.REG_COMMAND, T.CMD_CLEAR)
+        await env.write(T.REG_IRQ_PENDING, 0x1F)
+        await env.idle(2)
+        if got != want or not model_ok or env.errors:
+            failures.append(f"{case.name}: trig_o cycles, counter, record info, shortfall "
+                            f"{got}, expected {want} (model agrees: {model_ok}; "
+                            f"{len(env.errors)} mismatches with the model"
+                            f"{', first: ' + env.errors[0] if env.errors else ''})")
+            env.errors = []
+    if failures:
+        raise Mismatch(f"{len(failures)} of {len(cases)} cases: " + "; ".join(failures))
+    env.check("trtw_chopped_on_the_fly")
 
 
 @cocotb.test()

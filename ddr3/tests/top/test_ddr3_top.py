@@ -14,7 +14,8 @@ BUILDS = {"p2r1": (2, 1, 16, 64), "p1r2": (1, 2, 15, 16), "p4r1": (4, 1, 16, 64)
 CASES = ["identification", "rule_violations", "legal_traffic_and_history",
          "history_freeze_and_errors", "commit_validation_and_under_traffic", "commit_boundary",
          "trig_in_and_time_base", "reset_in_operation", "reset_in_operation_no_alarm",
-         "perturbed_traffic", "cover_points"]
+         "perturbed_traffic", "commit_fault_enable_boundary", "trtw_chopped_on_the_fly",
+         "cover_points"]
 # Cases that fail against the specification: (build, case) -> reason.
 KNOWN_FAILURES = {}
 SEED = 7

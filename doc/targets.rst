@@ -45,15 +45,21 @@ step                checks
 =================== ==================================================================
 layout flow         the stock OpenROAD flow on ASAP7 with ``flow/config.mk`` and
                     ``flow/constraint.sdc`` (one 2000 ps clock, 40 % of the period as
-                    delay on every port, corners WC and BC); the flow itself stops on
-                    an unrouted net
+                    maximum delay on every port; minimum delay 0 on the inputs and
+                    -50 ps on the outputs, a receiver's hold, so that hold repair
+                    covers the port paths; corners WC and BC); the flow itself stops
+                    on an unrouted net
+port timing         ``flow/port_timing.tcl`` on the routed design with its extracted
+                    parasitics: the worst setup and hold slack of the paths from the
+                    inputs and of the paths to the outputs, at each corner
 report reader       ``flow/pnr_report.py``: no router DRC violation; worst and total
                     negative setup and hold slack not below 0. The flow's metrics give
                     each slack as the worst over WC and BC (no per-corner figures), so
                     the reader also checks that the finish report names both corners
                     and shows at which corner the worst setup and the worst hold path
-                    lie. A missing file, section or metric, an unparsable value or a
-                    metric given twice fails
+                    lie; the port timing report's eight slacks not below 0. A missing
+                    file, section or metric, an unparsable value or a metric given
+                    twice fails
 netlist top test    the synthesized netlist (``1_2_yosys.v`` of the flow's results),
                     with the ASAP7 standard cells' Verilog models and the macro's
                     simulation model, through the top bench's capture case

@@ -1,7 +1,9 @@
 """Report reader of make pnr: reads the stock flow's metrics and fails on a routing violation or
 on negative setup or hold slack. The flow's timer holds both corners (WC and BC) and its metrics
 give each slack as the worst over the two; the finish report names the corner of the worst
-setup and hold path. Any missing or unparsable file, section, metric or figure fails."""
+setup and hold path. The port timing report gives the worst setup and hold slack of the paths
+from the inputs and to the outputs at each corner. Any missing or unparsable file, section,
+metric or figure fails."""
 
 import json
 import math
@@ -13,6 +15,8 @@ from pathlib import Path
 ROUTE = "5_2_route.json"
 FINISH = "6_report.json"
 FINISH_REPORT = "6_finish.rpt"
+PORT_REPORT = "6_port_timing.rpt"  # written by flow/port_timing.tcl
+PORT_GROUPS = ("inputs", "outputs")
 CORNERS = ("WC", "BC")  # CORNERS of flow/config.mk
 
 # (stage file, metric, what it is, pass rule)
@@ -113,6 +117,29 @@ def worst_path_corner(report: Path, delay: str, metric_ws: float) -> str:
     return corner
 
 
+def port_slacks(report: Path) -> dict:
+    """(corner, kind, group) -> (slack, endpoint) from the port timing report; every corner,
+    kind and group must be there exactly once, with a path."""
+    if not report.is_file():
+        raise ReportError(f"missing port timing report {report}")
+    found = {}
+    for line in report.read_text().splitlines():
+        match = re.fullmatch(r"port_timing (\w+) (setup|hold) (inputs|outputs) "
+                             r"(-?\d+(?:\.\d+)?) (\S+)", line.strip())
+        if not match:
+            raise ReportError(f"{report.name}: unparsed line '{line}'")
+        corner, kind, group, slack, endpoint = match.groups()
+        if (corner, kind, group) in found:
+            raise ReportError(f"{report.name}: {corner} {kind} {group} given twice")
+        found[(corner, kind, group)] = (float(slack), endpoint)
+    for corner in CORNERS:
+        for kind in ("setup", "hold"):
+            for group in PORT_GROUPS:
+                if (corner, kind, group) not in found:
+                    raise ReportError(f"{report.name}: no {kind} slack of the {group} at {corner}")
+    return found
+
+
 def main(work_home: str) -> int:
     base = Path(work_home)
     logs = base / "logs" / "asap7" / "survey_probe" / "base"
@@ -168,6 +195,17 @@ def main(work_home: str) -> int:
                 raise ReportError(f"no {metric} to place")
             corner = worst_path_corner(report, delay, values[metric])
             print(f"info worst {kind} path: at the {corner} corner ({values[metric]} ps)")
+    except ReportError as exc:
+        print(f"FAIL {exc}")
+        failed = True
+    # The port paths, judged on their own so that the figure shows hold repair reached them.
+    try:
+        ports = port_slacks(report.parent / PORT_REPORT)
+        for (corner, kind, group), (slack, endpoint) in sorted(ports.items()):
+            verdict = "pass" if slack >= 0 else "FAIL"
+            failed |= verdict == "FAIL"
+            print(f"{verdict:4} worst {kind} slack of the {group} at {corner}, ps: {slack} "
+                  f"({endpoint})")
     except ReportError as exc:
         print(f"FAIL {exc}")
         failed = True

@@ -1,8 +1,9 @@
 # make pnr: the stock OpenROAD flow on ASAP7 (outside the per-landing checks: about an hour),
-# the report reader (routing violations, setup and hold slack at both corners), then the two
-# netlist runs on the flow's synthesized netlist: one top-level test (cocotb on Verilator) and
-# the start-from-X reset check (Icarus). netlist-survey_probe reruns the two netlist runs alone
-# on an existing flow work folder: make netlist-survey_probe SP_PNR_WORK=<folder>.
+# the port timing step (setup and hold slack of the port paths per corner), the report reader
+# (routing violations, setup and hold slack at both corners, overall and at the ports), then
+# the two netlist runs on the flow's synthesized netlist: one top-level test (cocotb on
+# Verilator) and the start-from-X reset check (Icarus). netlist-survey_probe reruns the two
+# netlist runs alone on an existing flow work folder: make netlist-survey_probe SP_PNR_WORK=<folder>.
 
 PNR_TARGETS += pnr-survey_probe
 
@@ -36,6 +37,10 @@ pnr-survey_probe: tools-pnr
 	@status=0; \
 	$(MAKE) -C $(SP_PNR_ABS) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/config.mk \
 	  WORK_HOME=$(SP_PNR_ABS) || { echo "make pnr: the layout flow failed"; status=1; }; \
+	rm -f $(SP_PNR_ABS)/reports/asap7/survey_probe/base/6_port_timing.rpt; \
+	$(MAKE) -C $(SP_PNR_ABS) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/config.mk \
+	  WORK_HOME=$(SP_PNR_ABS) RUN_SCRIPT=$(CURDIR)/flow/port_timing.tcl \
+	  RUN_LOG_NAME_STEM=6_port_timing run || { echo "make pnr: the port timing step failed"; status=1; }; \
 	$(PYTHON) flow/pnr_report.py $(SP_PNR_ABS) || status=1; \
 	$(MAKE) --no-print-directory netlist-survey_probe SP_PNR_WORK=$(SP_PNR_ABS) || status=1; \
 	exit $$status

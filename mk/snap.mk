@@ -54,5 +54,5 @@ elab-snap: tools-elab
 synth-snap: tools-pnr
 	@mkdir -p $(BUILD)/synth_snap
 	$(MAKE) -C $(BUILD)/synth_snap -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/snap/flow/config.mk \
-	  WORK_HOME=$(CURDIR)/$(BUILD)/synth_snap floorplan
+	  WORK_HOME=$(abspath $(BUILD))/synth_snap floorplan
 	$(PYTHON) flow/synth_report.py $(BUILD)/synth_snap snap_chain

@@ -11,11 +11,11 @@ SYNTH_TARGETS += synth-ddr3 synth-axi4
 synth-ddr3: tools-pnr
 	@mkdir -p $(BUILD)/synth_ddr3
 	$(MAKE) -C $(BUILD)/synth_ddr3 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/ddr3/flow/config.mk \
-	  WORK_HOME=$(CURDIR)/$(BUILD)/synth_ddr3 floorplan
+	  WORK_HOME=$(abspath $(BUILD))/synth_ddr3 floorplan
 	$(PYTHON) flow/synth_report.py $(BUILD)/synth_ddr3 ddr3_timing_checker
 
 synth-axi4: tools-pnr
 	@mkdir -p $(BUILD)/synth_axi4
 	$(MAKE) -C $(BUILD)/synth_axi4 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/axi4/flow/config.mk \
-	  WORK_HOME=$(CURDIR)/$(BUILD)/synth_axi4 floorplan
+	  WORK_HOME=$(abspath $(BUILD))/synth_axi4 floorplan
 	$(PYTHON) flow/synth_report.py $(BUILD)/synth_axi4 axi4_checker

@@ -54,5 +54,5 @@ elab-tcomp: tools-elab
 synth-tcomp: tools-pnr
 	@mkdir -p $(BUILD)/synth_tcomp
 	$(MAKE) -C $(BUILD)/synth_tcomp -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/tcomp/flow/config.mk \
-	  WORK_HOME=$(CURDIR)/$(BUILD)/synth_tcomp floorplan
+	  WORK_HOME=$(abspath $(BUILD))/synth_tcomp floorplan
 	$(PYTHON) flow/synth_report.py $(BUILD)/synth_tcomp trace_comp

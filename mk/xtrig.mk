@@ -49,5 +49,5 @@ elab-xtrig: tools-elab
 synth-xtrig: tools-pnr
 	@mkdir -p $(BUILD)/synth_xtrig
 	$(MAKE) -C $(BUILD)/synth_xtrig -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/xtrig/flow/config.mk \
-	  WORK_HOME=$(CURDIR)/$(BUILD)/synth_xtrig floorplan
+	  WORK_HOME=$(abspath $(BUILD))/synth_xtrig floorplan
 	$(PYTHON) flow/synth_report.py $(BUILD)/synth_xtrig xtrig_matrix

@@ -29,7 +29,8 @@ Block diagram
 
 One clock, ``clk_i``, shared with the watched port: 500 MHz on ASAP7 (2000 ps), no clock
 domain crossing. One reset, ``rst_ni``, active low, asserted asynchronously; the integrator
-deasserts it synchronously to ``clk_i``. Every watched-port input and ``trig_i`` lands in a
+deasserts it synchronously to ``clk_i`` and holds it low across at least one rising edge of
+``clk_i``. Every watched-port input and ``trig_i`` lands in a
 flop with no logic in front of it, and every output is driven by a flop, so there is no
 combinational path from an input port to an output port. The instrument only observes the
 watched port: all its signals are inputs, so nothing it does can stall or alter the port.

@@ -52,8 +52,12 @@ register or a trace word (``DATA_W`` bits, registers zero-extended).
   ``rvalid`` high in the **fourth cycle after the handshake cycle** (read latency 4). An
   error response has ``err`` set and ``rdata`` zero. All other response fields are zero
   when ``rvalid`` is low. The response flops are reset, so the response is zero from reset.
-* A reset drops reads in flight: they get no response. A read accepted in the cycle of an
-  ARM, or just before one, is answered normally (see :doc:`trace`).
+* A reset drops reads in flight: they get no response, so ``rst_ni`` is asserted only while
+  the slave's master is reset with it or has no read outstanding to the slave. A trace read
+  accepted before an ARM is answered as if there were no ARM (its S1 cycle comes before the
+  ARM's); one accepted in the ARM's S1 cycle sees PRE in its own S1 cycle and gets
+  ``RD_TRACE_RUNNING``, as does any later one whose S1 cycle sees PRE or POST (see
+  :doc:`trace`).
 
 ::
 

@@ -71,7 +71,8 @@ addr    name                 acc  content
                                   [11:8] current sequencer stage, [16] trigger placed
 0x021   REG_TRACE_VALID      RO   valid record count
 0x022   REG_TRACE_OLDEST     RO   position of the oldest valid record
-0x023   REG_TRACE_TRIG       RO   [15:0] trigger record index, [31] trigger placed
+0x023   REG_TRACE_TRIG       RO   [15:0] trigger record index (0 while no trigger is
+                                  placed), [31] trigger placed
 0x024   REG_TRACE_WPTR       RO   write pointer (next position written)
 0x025   REG_TIMESTAMP        RO   time base, low 32 bits (``time[31:0]``); the read
                                   latches ``time[63:32]`` into REG_TIMESTAMP_HI

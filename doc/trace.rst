@@ -83,7 +83,7 @@ DISARM in PRE leaves a window with no trigger; DISARM in POST keeps the trigger 
 post-trigger records written so far.
 
 Example, TRACE_DEPTH = 1024, P = 512, fire after 2000 records in PRE (the ring is full): the
-trigger record is index 1023 when it is written, 511 more records follow, each moving the
+trigger record is index 1023 when it is written, 512 more records follow, each moving the
 oldest by one, and the buffer stops with 1024 valid records, the trigger at index 511 and
 the oldest at the write pointer.
 

@@ -27,7 +27,8 @@ id        AW, AR codes: AWID / ARID of the cycle; B, R codes: BID / RID; W codes
           of the write the beat belongs to (0 when no write is known); hang codes: the
           ID of the lowest flagged entry
 addr      the address of that transaction (AW/AR payload, the matched or flagged entry's,
-          the known write's), 0 when none
+          the known write's), 0 when none; for ``B_BEFORE_LAST``, the oldest
+          outstanding write of BID
 beat      W and R codes: the beat index within the burst (for early beats checked at
           their address, the lowest index failing that code); 0 otherwise
 time      ``time`` of the E cycle (64 bits)
@@ -35,8 +36,11 @@ time      ``time`` of the E cycle (64 bits)
 
 The handshake codes of a channel take the channel's payload of cycle N. For W they take the
 write in progress, with or without a W beat in the cycle: the oldest tracked write waiting
-for data at the start of N, its ID, address and next beat index (0 when none waits). For B
-and R they take the entry the beat was matched to in its first VALID cycle (:doc:`trackers`).
+for data at the start of N, its ID, address and next beat index (0 when none waits); id,
+address and beat 0 in a cycle with the tapped ARESETn low. For B
+and R they take the entry the beat was matched to in its first VALID cycle (:doc:`trackers`);
+when the beat was matched to no entry, address 0 (for R also beat 0), while the id is still
+the cycle's BID / RID.
 Unplaced beats: one more 16-bit saturating counter (REG_UNPLACED), of the W, B and R
 handshakes in E cycles while the trackers are unsynchronised after the block's reset
 (:doc:`trackers`, last section), up to 3 a cycle. It is in W like the fault counters: the E
@@ -48,7 +52,8 @@ Outputs, all flops:
 
 * ``trig_o``: high in the W cycle after every E cycle with an enabled fault, and in the
   cycle after a SW_TRIGGER command's S1 cycle (back-to-back violating cycles give a level).
-* ``fault_o``: an enabled sticky bit is set.
+* ``fault_o``: an enabled sticky bit is set; after a COMMIT landing at the end of cycle X
+  that disables the only set sticky code, ``fault_o`` falls in X+3.
 * Interrupt causes FAULT and CAPACITY, raised in the W cycle of the fault or event.
 
 History (``axi4_hist``)

@@ -39,8 +39,9 @@ file                   module                  does
 ====================== ======================= ==============================================
 
 All pieces but the two crossing pieces have one clock ``clk_i`` and the active-low
-asynchronous reset ``rst_ni``; every
-control flop is reset, data flops are not. Each ends with its assertions (``ifndef
+asynchronous reset ``rst_ni``; the integrator deasserts it synchronously to ``clk_i`` and
+holds it low across at least one rising edge of ``clk_i``. Every control flop is reset, data
+flops are not. Each ends with its assertions (``ifndef
 SYNTHESIS``). "F" in a table marks an output driven straight by a flop.
 
 Package ``cmn_pkg``
@@ -63,7 +64,8 @@ The survey_probe slave protocol (:doc:`../protocols`): the request registered at
 request per cycle, posted writes acting in S1, one response per read in request order with
 the request's ``id``, ``rvalid`` in the fourth cycle after the handshake, ``err`` with zero
 ``rdata`` on a bad read, every response field zero while ``rvalid`` is low. A reset drops
-reads in flight.
+reads in flight, so ``rst_ni`` is asserted only while the slave's master is reset with it or
+has no read outstanding to the slave.
 
 ::
 

@@ -103,6 +103,30 @@ field          value
 The rules read the per-rank CKE fields, not ``cmd``, for CKE events: one slot may carry a
 command to one rank and a CKE change of another.
 
+Decoded-command codes (``dcmd_e``, 4 bits), as ``cmd`` carries them in the history entry's
+slot words ([30:27]) and in REG_FV_INFO ([19:16]):
+
+====== ========= =====================================================================
+code   ``cmd``   decoded command
+====== ========= =====================================================================
+0      NOP       NOP or DES with CKE unchanged (the slot is not valid)
+1      ACT       activate
+2      RD        RD or RDA (``ap``), chopped or not (``bc4``)
+3      WR        WR or WRA (``ap``), chopped or not (``bc4``)
+4      PRE       precharge of one bank (A10 = 0)
+5      PREA      precharge of all banks (A10 = 1)
+6      REF       refresh
+7      SRE       REF with CKE falling on ``rank``: self-refresh entry
+8      MRS       mode register set, opcode not reserved
+9      ZQCL      ZQ calibration long (A10 = 1)
+10     ZQCS      ZQ calibration short (A10 = 0)
+11     PDE       no bus command, CKE falling: power-down entry
+12     PDX       no bus command, CKE rising with ``self_ref`` clear: power-down exit
+13     SRX       no bus command, CKE rising with ``self_ref`` set: self-refresh exit
+14     RSVD      MRS with a reserved opcode (reserved encodings above)
+15     -         not used
+====== ========= =====================================================================
+
 Mode tracking (``ddr3_mode``)
 -----------------------------
 

@@ -34,8 +34,10 @@ Block diagram
    slv_gnt_o ◄─                                    ◄── status, history readout, time base
 
 One clock, the DFI clock (``clk_i``), 500 MHz on ASAP7 at WC and BC. Active-low
-asynchronous reset ``rst_ni``. Every watched input lands in a tap flop with no logic in
-front of it; every output leaves a flop; the block only observes DFI.
+asynchronous reset ``rst_ni``; the integrator deasserts it synchronously to ``clk_i`` and
+holds it low across at least one rising edge of ``clk_i``. Every watched input lands in a
+tap flop with no logic in front of it; every output leaves a flop; the block only observes
+DFI.
 
 Slot ``p`` of DFI cycle ``n`` is DRAM clock ``n * PHASES + p``: all times and distances
 below are in nCK.

@@ -96,7 +96,8 @@ Configuration (``ddr3_cfg``, on ``cmn_cfg_shadow``)
 ---------------------------------------------------
 
 ``ddr3_cfg_t`` staged and active. Both reset to ``ddr3_cfg_default()`` (DDR3-1600K,
-every code enabled) with ``freeze_count = HIST_DEPTH / 2``. The rules use limits only as
+every code enabled, ``trig_in_en`` set) with ``freeze_count = HIST_DEPTH / 2``. The rules
+use limits only as
 thresholds on elapsed-time counters (the tREFI clock of the refresh debt takes a new tREFI at
 its next tick, :doc:`rules`), so a valid COMMIT lands in its command cycle
 (``land_en`` tied high): the state goes straight to LANDED at the end of the COMMIT's S1

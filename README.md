@@ -22,7 +22,9 @@ chapters at the top, then `doc/common/`, `doc/ddr3/`, `doc/axi4/`, `doc/xtrig/`,
 (`rtl/survey_probe.f`, `ddr3/rtl/ddr3_timing_checker.f`, `axi4/rtl/axi4_checker.f`,
 `xtrig/rtl/xtrig_matrix.f`, `tcomp/rtl/trace_comp.f`, `snap/rtl/snap_chain.f`) names its own
 files and the common files it uses, and nothing of another block. Only the system bench reads
-several blocks.
+several blocks. Each block's register slave drops its reads in flight at a reset, so `rst_ni`
+is asserted only while the slave's master is reset with it or has no read outstanding to the
+slave.
 
 ## survey_probe 1.0
 

@@ -170,6 +170,9 @@ rules: state_and_mode   ACT to an open bank, RD/WR to closed and auto-prechargin
 rules: legal_traffic    three configurations (default, short limits with AL = CL - 1,
                         CL 6/CWL 5 with on-the-fly bursts), 5,000 to 12,000 cycles each:
                         no fault
+rules: trtw_chop...     the top's on-the-fly read-to-write cases at CL 11 to 14, every
+                        slot pair; legal on-the-fly traffic with chopped RDs followed by
+                        WRs at the short limit: no fault
 rules: commit_under...  limits changed every 500 cycles under legal traffic (stricter,
                         looser): the new set from the next D cycle
 rules: random_commands  unconstrained random slots (every encoding, CKE toggles, random
@@ -198,6 +201,14 @@ top: commit_validation  every rejection reason, each limit zero in turn, the low
 top: commit_boundary    a COMMIT raising tRCD with its S1 cycle two cycles before to two
                         cycles after the RD of an ACT-RD pair: the RD is checked under the
                         set active in its D cycle
+top: commit_fault...    a COMMIT clearing or setting RESERVED's enable with its S1 cycle
+                        three cycles before to three after an MRS to a reserved register,
+                        the MRS in every slot: the fault, ``trig_o`` cycle, counter, sticky
+                        bit and record exactly when the set of the MRS's D cycle enables
+                        it; ``fault_o`` after a disabling and an enabling COMMIT
+top: trtw_chopped...    MR0 on the fly, a RD with A12 low, a WR at RL + 2 + 2 - WL (none)
+                        and one nCK sooner (TRTW, shortfall 1); A12 high and BC4 fixed
+                        beside it, the WR in every slot after the RD
 top: trig_in_and_time   ``trig_i`` with ``trig_in_en`` off and on, time-base load and
                         atomic reads, SW_TRIGGER
 top: reset_in_operation rst_ni during legal traffic; registers after it; design = model
@@ -266,8 +277,8 @@ Collected with cocotb-coverage in the top bench (database written to the build f
 * ``top.burst_term``: rule with BL/2 (tWR at PRE and at PREA, WRA to ACT and to REF, tWTR,
   read to write) x burst mode
   (chopped on the fly, BC4 fixed) x short or at, across cycles; read to write within one
-  cycle (only BC4 fixed at L - 1 at PHASES 4: with the speed bins' CL/CWL pairs the limit is
-  at least 4); tWTR with the burst term kept across an MRS (BL8 to BC4 fixed and back; the
+  cycle (only the short limit of a chopped RD, BC4 fixed or on the fly with A12 low, at
+  L - 1 at PHASES 4: with the speed bins' CL/CWL pairs the limit is at least 4); tWTR with the burst term kept across an MRS (BL8 to BC4 fixed and back; the
   read-to-write ones need CL 16 with CWL 5 and run in the rules bench only); tWTR of one WR
   and RD to two ranks, one on the fly and one BC4 fixed (RANKS 2);
 * ``top.refresh_arm``: arming event (first ACT, first ACT of rank 1 of two, REF then ACT,

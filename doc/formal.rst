@@ -195,7 +195,8 @@ Run times
 ---------
 
 Wall times of each task as sby reports them, with ``sby -j 2`` (two processes), over several
-runs on a machine shared with other jobs: the whole ``make formal`` took 27 s to 70 s.
+runs on a machine shared with other jobs: survey_probe's part of ``make formal`` took 78 s in
+its last two runs (27 s to 70 s before the ordering checker's newest-write properties).
 
 =============== ==================================================
 job             wall time per task

@@ -80,7 +80,7 @@ Each figure names the make target that measured it.
 | target | required | measured | by |
 |---|---|---|---|
 | capture | one record per clock, no loss, at 500 MHz on ASAP7 | 3,072 of 3,072 evaluated cycles in the ring in `target_capture_no_loss`; 12,342 of 12,342 over 16 captures in `random_lockstep`; 0 lost | `make test` (top bench) |
-| clock | 500 MHz (2000 ps) at the slow and fast corners, delays on all ports | routed, 0 DRC violations; worst setup slack +484.5 ps and worst hold slack +13.3 ps over WC and BC (fmax 660 MHz); 23,853 standard cells and 4 macros, 8,758 um2 | `make pnr` |
+| clock | 500 MHz (2000 ps) at the slow and fast corners, delays on all ports | routed, 0 DRC violations; worst setup slack +366.9 ps (the reset input's recovery at WC) and worst hold slack +10.6 ps (BC) over WC and BC, all paths (fmax 612 MHz); on the port paths, with minimum delays of 0 on the inputs and -50 ps on the outputs, worst hold +103.9 ps into the tap and +157.5 ps at the outputs (BC), worst setup +366.9 ps and +701.5 ps (WC); 27,048 standard cells and 4 macros, 9,002.7 um2 | `make pnr` |
 | trigger latency | within 2 cycles of the event, the event's cycle in the ring | at most 2 cycles over 76 fires in `random_lockstep` (and 8 in `target_trigger_latency`) | `make test` (top bench) |
 | commit | applies within 1 cycle of the sequencer's next stage-0 cycle | 0 cycles at most over 37 commits in `random_lockstep` (and 8 in `target_commit_latency`) | `make test` (top bench) |
 
@@ -90,20 +90,20 @@ The top bench prints these as `[make test] top bench, <case>: ...` lines and fai
 |---|---|---|---|
 | line coverage | 90 % | 806 of 808 lines (99.8 %); the two misses are unreachable `default` arms of the slave's stage-word decode | `make coverage` |
 | branch coverage | 90 % | 299 of 301 branch arms (99.3 %), every arm of an `if`, `?:` and `case` counted | `make coverage` |
-| cover points | every one hit | 32 of 32 points, every bin hit | `make coverage` |
-| formal | key control properties proved unbounded | 11 proof tasks (safe reconfiguration on the shadow and the sequencer together; ordering checker against a per-id reference at three sizes; grant latency at three limits; trace buffer port separation and bookkeeping at three depths; slave response order and latency) and 5 cover tasks pass | `make formal` |
+| cover points | every one hit | 34 of 34 points, every bin hit | `make coverage` |
+| formal | key control properties proved unbounded | 11 proof tasks (safe reconfiguration on the shadow and the sequencer together; ordering checker against a per-id reference and against the newest granted write to a watched address, for any order of writes, reads and filter changes, at three sizes; grant latency at three limits; trace buffer port separation and bookkeeping at three depths; slave response order and latency) and 5 cover tasks pass | `make formal` |
 | mutants | 30 faults, at most 2 waived | 27 caught by their tests, 3 proved equivalent with eqy, none waived | `make mutants` |
-| netlist | the synthesized netlist passes one top-level test; started from X it leaves reset with every control output known | on the release RTL's synthesized netlist (ASAP7 cell models, the project's macro model): `target_capture_no_loss` passes, 3,072 of 3,072 cycles in the ring, trigger latency at most 2; in Icarus from X, `slv_gnt_o`, `slv_rsp_o`'s `rvalid` and `err`, `trig_o`, `fault_o` and `irq_o` are known in reset and in the 200 cycles after it | `make pnr` (`make netlist-survey_probe`) |
+| netlist | the synthesized netlist passes one top-level test; started from X it leaves reset with every control output known | on the present RTL's synthesized netlist (ASAP7 cell models, the project's macro model): `target_capture_no_loss` passes, 3,072 of 3,072 cycles in the ring, trigger latency at most 2; in Icarus from X, `slv_gnt_o`, `slv_rsp_o`'s `rvalid` and `err`, `trig_o`, `fault_o` and `irq_o` are known in reset and in the 200 cycles after it | `make pnr` (`make netlist-survey_probe`) |
 
 ### ddr3_timing_checker
 
 | target | required | measured | by |
 |---|---|---|---|
-| rules | every injected violation of every rule caught at limit - 1 nCK in every slot pair, none at the limit; no fault on long legal traffic | 274 cases pass: 49 of the model, 114 in the rules bench at (PHASES, RANKS, ROW_W) = (1, 1, 16), (2, 2, 14), (4, 1, 16), 33 in the top bench at PHASES 2, 1 and 4, 20 at the parameter builds, 58 in the refresh bench; every timing rule at limit - 1 nCK (one fault, its record and shortfall) and at the limit (none), in every slot pair, within one DFI cycle where the limit is short enough and across cycles (at the top level under sets the COMMIT accepts); legal-controller traffic with every rule at its boundary raises no fault | `make test` (`ddr3/tests`) |
+| rules | every injected violation of every rule caught at limit - 1 nCK in every slot pair, none at the limit; no fault on long legal traffic | 302 cases pass: 65 of the model, 120 in the rules bench at (PHASES, RANKS, ROW_W) = (1, 1, 16), (2, 2, 14), (4, 1, 16), 39 in the top bench at PHASES 2, 1 and 4, 20 at the parameter builds, 58 in the refresh bench; every timing rule at limit - 1 nCK (one fault, its record and shortfall) and at the limit (none), in every slot pair, within one DFI cycle where the limit is short enough and across cycles (at the top level under sets the COMMIT accepts); legal-controller traffic with every rule at its boundary raises no fault; a RD chopped on the fly before a WR at the standard's READ-to-WRITE spacing and one nCK short; a COMMIT that clears or sets an enable, its S1 cycle from three cycles before to three after the violation, counted under the set of the violation's D cycle | `make test` (`ddr3/tests`) |
 | refresh debt | a ninth postponed refresh is REFRESH_OWED at the exact nCK; 8 postponed or pulled in is no fault; the debt holds through self-refresh | 8 postponed then caught up: no fault; the ninth postponed with the tREFI tick in every slot at PHASES 2 and 4: a REF in the tick's slot or earlier gives none, one nCK later the fault in the tick's slot with its record; once per step from 8 to 9; debt over gaps each shorter than 9 x tREFI; 8 pulled in then a fault at tick 17; debt carried across self-refresh; a COMMIT of tREFI inside an interval; 120 random schedules per PHASES against a separate count in the model; COMMIT validation: every limit at the standard's floor and one below, each relation at its boundary both ways, every CL/CWL pair | `make test` (`ddr3/tests/refresh`) |
 | parameter range | RANKS 1 to 4, PHASES 1, 2 and 4, HIST_DEPTH up to 256 (the history on the macros) | builds p2r3 (PHASES 2, RANKS 3, ROW_W 13, depth 256 on four `fakeram7_64x256`), p4r4 (4, 4, 16, 128 on two), p1r4 (1, 4, 15, 256 on one `fakeram_256x128`): legal run with the full frozen ring read back, perturbed run, the directed timing cases on the highest rank; a start without reset from time 0 at p2r1 and p2r3 | `make test` (top bench) |
 | `trig_o` | within 3 DFI cycles of the violating command's cycle | 3 cycles on every violation | `make test` (top bench) |
-| clock | 500 MHz on ASAP7 | before placement (ideal clock, no wires): 32,222 standard cells and one `fakeram7_64x256`, worst setup slack +632 ps, the time base's incrementer the worst register path | `make synth-ddr3` |
+| clock | 500 MHz on ASAP7 | before placement (ideal clock, no wires): 34,430 standard cells and one `fakeram7_64x256`, worst setup slack +725.2 ps, the time base's incrementer the worst register path; worst hold -42.8 ps (the reset's removal check, unbuffered before placement) | `make synth-ddr3` |
 
 ### axi4_checker
 
@@ -123,7 +123,7 @@ The top bench prints these as `[make test] top bench, <case>: ...` lines and fai
 | latency, asynchronous ports | within 3 source + 3 `clk_i` + 3 destination cycles | at most 0.89 of the bound (8,032 of 9,012 ps at 4:1 to 4:1) over every path class and ratio, idle paths, delay 0 | `make test` (top bench) |
 | COMMIT | one configuration per cycle | 40 COMMITs under traffic per build, 29 to 40 of them next to a port event, no output from a mix; proved unbounded through the map, one-shot and delay | `make test`, `make formal` |
 | crossing | the handshake's delivery-or-count property, proved unbounded | 13 proof tasks pass: the crossing alone (one transfer in flight, each launch delivered once at the second destination edge, payload read as launched), the merge (each event its kind's bit or one unit of the count), the port input and output as the matrix wires them with the port reset free | `make formal` (`formal-xtrig`) |
-| clock | 500 MHz on ASAP7 on `clk_i` and every port clock | before placement (ideal clocks, no wires), defaults: 28,527 standard cells, worst setup slack +1,082.5 ps (an output path of `port_trig_o` with its 40 % output delay), worst hold +30.8 ps | `make synth-xtrig` |
+| clock | 500 MHz on ASAP7 on `clk_i` and every port clock | before placement (ideal clocks, no wires), defaults: 28,315 standard cells, worst setup slack +1,082.5 ps (an output path of `port_trig_o` with its 40 % output delay), worst hold -42.8 ps (the reset's removal check, unbuffered before placement) | `make synth-xtrig` |
 
 63 cases pass (with the synchronizer and handshake benches in `common/tests/cdc/`) at three
 builds: the defaults (4 ports, ports 2 and 3 asynchronous), PORTS 2 with CHANNELS 8 and EXT_IN
@@ -136,7 +136,7 @@ builds: the defaults (4 ports, ports 2 and 3 asynchronous), PORTS 2 with CHANNEL
 | lossless | every input record back, bit for bit, from the oldest sync point to the stop | 93,183 records decoded from the ring read over the slave and compared, on the worst case (every field changing every cycle), long runs, runs at saturation, deltas at the short-form limit, a trigger inside a run, a wrap that cuts a token, random streams at 10, 50 and 100 % activity, reset in operation; three builds (1,024-word ring on four macros, 32 words in flops, a 123-bit record on 256-bit words) | `make test` (`tcomp/tests`) |
 | compression | at least 4:1 records per word at 10 % activity, 1.5:1 at 50 % | 26.30:1 at 10 % (49,155 records in 1,869 words), 5.40:1 at 50 %, 3.00:1 at 100 %; the stream statistics are in `doc/tcomp/verification.rst` | `make test` (top bench) |
 | one word per cycle | the worst case never needs more than one word per cycle; the packer never overflows | bound of 184 staged bits at the default record (proof in `doc/tcomp/format.rst`); model peak 167 on the worst stream; proved unbounded on the packer | `make formal` (`formal-tcomp`), `make test` |
-| clock | 500 MHz on ASAP7 | before placement (ideal clock, no wires): 23,115 standard cells and four `fakeram_256x128`, worst setup slack +814.9 ps (the time base's incrementer), worst hold +7.3 ps | `make synth-tcomp` |
+| clock | 500 MHz on ASAP7 | before placement (ideal clock, no wires): 23,115 standard cells and four `fakeram_256x128`, worst setup slack +814.9 ps (the time base's incrementer), worst hold -42.8 ps (the reset's removal check, unbuffered before placement) | `make synth-tcomp` |
 
 ### snap_chain
 
@@ -145,7 +145,7 @@ builds: the defaults (4 ports, ports 2 and 3 asynchronous), PORTS 2 with CHANNEL
 | capture | every selected segment captures the same cycle at the specified latency, bit-exact | capture of `data_i` of cycle T + 17 for `trig_i` in T at the defaults (CAP_LAT = SEGMENTS + 1), T + 6 and T + 7 at the 5- and 6-segment builds; every snapshot read over the slave equal to the model's capture | `make test` (`snap/tests`) |
 | dump length | total selected bits / CHAIN_W plus the stages, no bubbles | B + SEGMENTS + 2 cycles (B beats, headers included): 210 at the defaults, 402 / 786 / 1,554 at 4 / 2 / 1 lanes, one value per select mask, each equal to the formula; trigger to done 2 x SEGMENTS + B + 6 = 230 | `make test` |
 | chain integrity | a chain built wrongly reported broken at the right position | a segment missing, two swapped, one resized (within and beyond its record length): CHAIN_BROKEN at the first wrong segment, the dump marked BAD; the chain-length test finds 4, 5, 5 and 6 segments on the wrong chains | `make test` (top bench) |
-| clock | 500 MHz on ASAP7 at 16 x 64 bits, CHAIN_W 8 | before placement (ideal clock, no wires): 24,822 standard cells and one `fakeram_256x128`, worst setup slack +827.5 ps (the time base's incrementer); worst hold -2.0 ps at the macro's data pins, before clock tree and hold repair | `make synth-snap` |
+| clock | 500 MHz on ASAP7 at 16 x 64 bits, CHAIN_W 8 | before placement (ideal clock, no wires): 25,064 standard cells and one `fakeram_256x128`, worst setup slack +765.8 ps (the time base's incrementer); worst hold -42.8 ps (the reset's removal check, unbuffered), before clock tree and hold repair | `make synth-snap` |
 
 86 cases at four builds (16 x 64 bits at CHAIN_W 8, 5 mixed segments at CHAIN_W 1, 6 at
 CHAIN_W 32, and the controller bench at two more), 3 of them known failures (below).
@@ -158,15 +158,18 @@ CHAIN_W 32, and the controller bench at two more), 3 of them known failures (bel
 
 ## What was run and what was not
 
-- survey_probe: lint, test, elab, coverage, formal and mutants run in `.ci/run`. The layout
-  flow of `make pnr` ran once on the release RTL, outside CI; the report reader and the two
-  netlist runs (`make netlist-survey_probe`) ran on that run's work folder. Both
-  netlist runs are zero-delay functional simulations; timing is the report reader's. The
-  flow's metrics give each slack as the worst over WC and BC, not per corner.
+- survey_probe: lint, test, elab, coverage, formal and mutants run in `.ci/run`. `make pnr`
+  ran once, outside CI, on the present RTL and constraints (the ordering checker's history
+  rule and the SDC's minimum port delays included): the layout flow, the report reader and the
+  two netlist runs (`make netlist-survey_probe`). The port timing step was added to `make pnr`
+  after that run; it and the new report reader then ran on the same work folder, and the
+  figures above are theirs. Both netlist runs are zero-delay functional simulations; timing
+  is the report reader's. The flow's metrics give each slack as the worst over WC and BC; the
+  port timing step gives the port paths per corner.
 - The DDR3 and AXI4 checkers, the cross-trigger matrix, the trace compressor and the snapshot
   chain: lint, test and elab run in `.ci/run`, and the formal jobs of the matrix and the
-  compressor with `make formal`. `make synth` ran once on each block's final RTL, outside
-  CI. None has coverage, mutants or a layout run yet: those come with each block's release.
+  compressor with `make formal`. `make synth` ran once on each block's present RTL and
+  constraints, outside CI. None has coverage, mutants or a layout run yet: those come with each block's release.
 - A design review read the RTL of the matrix and of the snapshot chain against their
   specifications: in full `cmn_sync`, `cmn_hs_cross` and the matrix's reset bridge, port
   input, merge, output stage, external inputs, core, log, configuration, package and top, and
@@ -185,16 +188,20 @@ CHAIN_W 32, and the controller bench at two more), 3 of them known failures (bel
 | survey_probe: some faults are caught by one directed case only (DISARM in DONE signalling done; the reset value of the tap's `trig_i` flop; the first-fault record and the counter restart in a CLEAR-with-fault cycle; the once-per-wait guard of the grant-latency checker; counter saturation, default build only) | found by planting one-line faults with the RTL's assertions compiled out; no second case covers them |
 | survey_probe: the proofs do not cover the comparator match logic, the tap, the request-stable checker, the status counters or the register contents; the RAM macro is a stand-in with zero read data in the proofs | those are checked by the benches against the model; the ring contents by the trace-buffer and top benches |
 | survey_probe: a time-base load during a capture breaks the rule that rebuilds record times across the load; records do not show where a load happened | specified (the rule holds on each side of the load); software aligns instruments before arming |
+| survey_probe: in the minimum checker-bank build (WR_TRACK 1) the random filter-change case lets a filtered-out write in by its address's entry only about 5 times | the directed filter-change case covers that rule in every build; the test-time budget |
 | survey_probe: `sp_slave`, `sp_cfg_shadow` and `sp_trace_ram` repeat parts of the common register front end, configuration shadow and RAM wrapper, which came later | the released block keeps its verified units; moving it onto the common pieces is a change for a later release |
 | DDR3: not checked: power-down entry timings, tXPDLL, tXPR and the initialisation sequence, write leveling, MPR, DLL-off, rank-to-rank turnaround, the DFI data path (write- and read-data enables); tXSDLL applies to RD only; the tRAS lockout of auto-precharge only through tRC | not built yet; stated in `doc/ddr3/rules.rst`; each is a missed violation, never a false one |
 | DDR3: after a reset of the checker alone, banks are unknown (not checked until closed or opened), the mode falls back to the configuration (a DRAM programmed otherwise can raise false faults until its next MRS) and a rank in self-refresh is taken as power-down | the checker cannot see the state from before its reset |
-| DDR3: some rule cases run only in the rules bench, not at the top: same-cycle slot pairs of rules whose standard floor is at least PHASES, read-to-write within one DFI cycle (but BC4 fixed at PHASES 4), read-to-write across an MRS (needs CL 16 with CWL 5), the small tFAW case | their limit sets are below the DDR3 standard's floors, so the COMMIT now rejects them over the register port; the rules bench takes the configuration as a port |
+| DDR3: some rule cases run only in the rules bench, not at the top: same-cycle slot pairs of rules whose standard floor is at least PHASES, read-to-write within one DFI cycle (but a chopped RD's, BC4 fixed or on the fly, at PHASES 4), read-to-write across an MRS (needs CL 16 with CWL 5), the small tFAW case | their limit sets are below the DDR3 standard's floors, so the COMMIT now rejects them over the register port; the rules bench takes the configuration as a port |
 | DDR3: not checked by the refresh rule: the standard's longest interval of 9 x tREFI between REFs after pulled-in refreshes, and the extra REF between a self-refresh exit and the next entry; tREFI above 6,240 nCK is not tested; two-rank refresh cases are directed at PHASES 1 only | the debt counter as specified in `doc/ddr3/rules.rst`; each is a missed violation, never a false one |
 | DDR3: the debt stops at 9, so refreshes owed beyond the ninth are not counted and a later step from 8 to 9 after a long stall may not fault again; after `rst_ni` alone the debt restarts at 0 | one fault per step from 8 to 9 as specified; never a false one |
 | DDR3: limits given by the standard in ns only (tRCD, tRP, tRAS, tRC, tWR, tFAW, tRFC, tREFI) have no floor at COMMIT beyond nonzero and the relations; tCKESR against tCKE + 1 and nWR against tWR are not checked; tREFI below 4 nCK is rejected by the checker's own floor | the checker does not know tCK; one tREFI tick per DFI cycle at most |
 | DDR3: REG_VERSION still reads 0x0001_0000 after the refresh rule and the COMMIT reasons changed; the rules unit's stage-E figures in `doc/ddr3/rules.rst` are from before the change | a version change of the register map is a release decision; `make synth-ddr3` gives the block's figure |
 | DDR3: the rules bench is not built at RANKS 3 or 4; the directed cases on the highest rank are a subset (default limits with the earlier event in slot 0, small limits at shift 0; no state, burst or refresh cases); ROW_W 13 only at one build | the parameter builds run the top bench's legal, perturbed and directed timing cases only, within the test-time budget |
 | DDR3: a start without reset from time 0 runs at two builds, one seed, 40 cycles | the shortest case that shows the assertions hold off until the first reset |
+| DDR3: READ to WRITE is timed from the latest RD only, so a BL8 RD followed within tCCD by a chopped RD (itself a TCCD fault) can hide a TRTW violation of the BL8 RD by up to 2 nCK | only the latest event of a class keeps its burst term; a missed violation, never a false one |
+| DDR3: random legal traffic spaces a chopped RD and the next WR by the BL8 term, except in the rules bench's `legal_traffic_chopped_reads`, which reaches the short limit 1 to 2 times per build | the directed cases check that limit and one below it in every slot pair |
+| DDR3: `trig_in_en` gates the tapped `trig_i` with the configuration active in its E cycle, while a cycle's commands are gated by their D cycle's set: a COMMIT that changes it acts one cycle earlier for `trig_i` than for commands | the specification does not fix that cycle; it moves the history freeze by one cycle at most |
 | DDR3: no coverage, formal, mutants or layout run; `make synth-ddr3` at the default parameters only | the block's sign-off comes with its release |
 | AXI4: after a capacity event or an unbalanced write (a missing WLAST, data with no address) the write side stops checking until a write-quiet point, which continuous write traffic may never reach; only the WR_LOST status bit shows it | the data-order queue and the per-ID counts of untracked writes are not built yet |
 | AXI4: a per-ID count of untracked reads that reaches 15 leaves that ID unchecked until the next ARESETn | capacity bound of the read tracker; never a false alarm |
@@ -211,6 +218,7 @@ CHAIN_W 32, and the controller bench at two more), 3 of them known failures (bel
 | DDR3, AXI4, xtrig, trace_comp, snap_chain: each block's slave repeats the decode of the common frame's fixed registers (identification, command, interrupts, status, time words, slave error log) and each top repeats its wiring of the common pieces; `axi4_checker.sv` repeats its per-channel wiring (the `duplicates` tool lists them) | the logic that is the same lives in `common/rtl/`; what is left differs per block in names and fields; a common fixed-page decode with the block's words as inputs would serve all five |
 | xtrig: "exactly once" across a port reset is not proved; delivery-or-count is proved in pieces (the merge, the crossing, the port wiring), not as one end-to-end count; a single event-counter proof did not finish in 15 minutes | the benches check the reset table for every event; the pieces compose by construction |
 | xtrig: the configuration proof leaves out the log's freeze count, the external-input filter and the fault enables, and runs at one parameter set (3 ports, 4 channels) | the benches check those against the model |
+| DDR3, AXI4, xtrig, trace_comp, snap_chain: with the SDC's minimum port delays, hold before placement is negative (-42.8 ps in `make synth-<block>`, the reset's removal check with the reset not yet buffered; the paths from inputs straight into tap flops and from output flops against the 50 ps receiver hold are negative there too); hold at their ports is not shown until each block's layout run | hold is repaired after clock-tree synthesis in the layout flow, which has run for survey_probe only |
 | xtrig: the incoming payload is read through an AND with the synchronized request straight into the map logic, with no capture flop; the AND is ordinary logic, so synthesis may merge it into complex cells, and a CDC tool will flag logic after the qualifier | a capture flop costs one `clk_i` cycle of the 3-cycle budget; the paths are bounded by `set_max_delay` in the SDC |
 | xtrig: a port's reset is the AND of `rst_ni` and `port_rst_ni[k]` in plain logic, and the generated port resets have no test-mode bypass | harmless unless both resets change at once; no DFT in scope |
 | xtrig: `xtrig/flow/constraint.sdc` names the default ports (4 ports, ports 2 and 3 asynchronous); another PORTS or PORT_ASYNC needs its clock and port lists edited | one SDC per layout build |

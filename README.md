@@ -112,7 +112,7 @@ The top bench prints these as `[make test] top bench, <case>: ...` lines and fai
 | rules | every rule's injected violation caught, none on its nearest legal case; no fault on long legal random traffic | 1,516 cases pass: 575 of the model; the top bench at (DATA_W, ID_W) = (64, 4), (32, 4), (128, 4), (64, 8) and the parameter builds d64u8 (USER_W 8, MAX_WR and MAX_RD 32, HIST_DEPTH 256 on four macros), d256i1 (DATA_W 256, ID_W 1, MAX_WR, MAX_RD and EARLY_W 1) and d1024i8 (DATA_W 1024, ID_W 8, USER_W 32): each rule's directed violation with its record and its nearest legal case, legal runs with the trackers full and the frozen ring read back, perturbed runs, the capacity events, a start without reset; 58 in the reset bench | `make test` (`axi4/tests`) |
 | own reset | a reset of the checker alone during traffic raises no false alarm; checking back after ARESETn or SYNC | the checker's reset at five points of random traffic per build with beats in flight and VALIDs waiting across it: no fault, the unplaced count as the model's; an orphan B, an R with no read and a missing WLAST caught after ARESETn and after SYNC; UNSTABLE, VALID_DROP and address rules from the first cycle; VALID_RESET in the first cycle | `make test` (`axi4/tests/reset`) |
 | `trig_o` | within 2 cycles of the violating handshake | 2 cycles on every violation | `make test` (top bench) |
-| clock | 500 MHz on ASAP7 | before placement (ideal clock, no wires): 40,189 standard cells and one `fakeram7_64x256`, worst setup slack +849 ps, the time base's incrementer the worst register path | `make synth-axi4` |
+| clock | 500 MHz on ASAP7 | before placement (ideal clock, no wires): 40,189 standard cells and one `fakeram7_64x256`, worst setup slack +849 ps, the time base's incrementer the worst register path; worst hold -42.8 ps (the reset's removal check, unbuffered before placement) | `make synth-axi4` |
 
 ### xtrig_matrix
 
@@ -169,7 +169,8 @@ CHAIN_W 32, and the controller bench at two more), 3 of them known failures (bel
 - The DDR3 and AXI4 checkers, the cross-trigger matrix, the trace compressor and the snapshot
   chain: lint, test and elab run in `.ci/run`, and the formal jobs of the matrix and the
   compressor with `make formal`. `make synth` ran once on each block's present RTL and
-  constraints, outside CI. None has coverage, mutants or a layout run yet: those come with each block's release.
+  constraints, outside CI. None has coverage, mutants or a layout run yet: those come with
+  each block's release.
 - A design review read the RTL of the matrix and of the snapshot chain against their
   specifications: in full `cmn_sync`, `cmn_hs_cross` and the matrix's reset bridge, port
   input, merge, output stage, external inputs, core, log, configuration, package and top, and

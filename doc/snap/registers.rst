@@ -115,8 +115,12 @@ code  name             raised                                  record: segment, 
                        SEGMENTS (decided in its end cycle);    watchdog: 0, 0, 0)
                        a select pass ends at its watchdog
 2     TRIG_MISSED      a trigger while not idle                0, 0, [2:0] the sources of
-                                                               the cycle (bit 0 TRIG_IN,
-                                                               1 SOFTWARE, 2 PERIODIC)
+                                                               the cycle that count
+                                                               (``trig_i`` only with
+                                                               ``trig_in_en``, the timer
+                                                               only with ``periodic_en``;
+                                                               bit 0 TRIG_IN, 1 SOFTWARE,
+                                                               2 PERIODIC)
 3     TRIG_FULL        a trigger refused, memory full in       0, 0, as for TRIG_MISSED
                        stop mode
 ===== ================ ======================================= ===========================

@@ -48,7 +48,8 @@ addr    name                  acc  content
                                    [8] ``fault_o``, [9] first-event record valid,
                                    [10] trigger placed, [11] a sync point is held,
                                    [13:12] stop cause (0 none since ARM, 1 post count done,
-                                   2 room stop, 3 DISARM), [14] the ring has wrapped,
+                                   2 room stop, 3 DISARM), [14] the ring has wrapped
+                                   (more than RING_WORDS words written since ARM),
                                    [15] draining
 0x021   REG_HIST_VALID        RO   valid ring words (0..RING_WORDS)
 0x022   REG_HIST_WPTR         RO   next ring position written
@@ -64,7 +65,8 @@ addr    name                  acc  content
                                    [16] reject error (sticky)
 0x029   REG_COMMIT_COUNT      RO   [15:0] landed commits (saturating)
 0x02A   REG_SYNC_OLDEST       RO   [15:0] ring word index of the oldest sync point,
-                                   [23:16] its bit in the word, [31] held
+                                   [23:16] its bit in the word, [31] held; [15:0] and
+                                   [23:16] valid while [31] is set
 0x02B   REG_TAIL_BITS         RO   [8:0] bits of the newest ring word in the stream
 0x02C   REG_RECORDS_IN        RO   captured valid records since ARM (saturating)
 0x02D   REG_CYCLES_IN         RO   captured cycles since ARM (saturating)
@@ -72,7 +74,8 @@ addr    name                  acc  content
 0x02F   REG_POST_LEFT         RO   [23:0] cycles still to capture in POST
 0x030   REG_FAULT_STICKY      W1C  [1:0] sticky bit per status event
 0x031   REG_FV_INFO           RO   first event: [1:0] events of its cycle, [31] valid
-0x032   REG_FV_WORDS          RO   REG_WORDS_WRITTEN at the first event
+0x032   REG_FV_WORDS          RO   REG_WORDS_WRITTEN as read in the first event's cycle
+                                   (a word written in that cycle not counted)
 0x034   REG_FV_TIME           RO   its time, low word; the read latches the high word
 0x035   REG_FV_TIME_HI        RO   high word latched by the last REG_FV_TIME read
 0x038   REG_SERR_INFO         RO   [2:0] cause of the first logged error, [31:16] count

@@ -23,17 +23,20 @@ survey_probe's states and commands (:doc:`../trace`), on the E stage:
 
 * ARM (the common REARM command) in any state clears the stream (position 0, the packer
   empty, bundles in flight dropped), the ring (no valid word, write position 0, sync table
-  empty, no trigger placed), the counters REG_RECORDS_IN, REG_CYCLES_IN and
-  REG_WORDS_WRITTEN, and enters PRE at the end of its S1 cycle. The E cycle of the command
+  empty, no trigger placed), the counters REG_RECORDS_IN, REG_CYCLES_IN, REG_WORDS_WRITTEN
+  and REG_POST_LEFT, and enters PRE at the end of its S1 cycle. The E cycle of the command
   itself is not captured; the first E cycle after it is, as a sync token.
 * DISARM (REG_DISARM) in PRE or POST stops the capture: its S1 cycle is not captured and
-  carries the stop bundle. In IDLE or DONE it does nothing. ARM wins over DISARM in one
-  cycle (only a unit bench can drive both).
+  carries the stop bundle. A DISARM acting in the cycle of a post-count or room stop is that
+  stop (cause 3, no ROOM_STOP); one while the capture drains changes nothing. In IDLE or
+  DONE it does nothing. ARM wins over DISARM in one cycle (only a unit bench can drive
+  both).
 * The stop (DISARM, the post count done, or the room stop) ends coding; the state stays
   PRE or POST while the pipeline drains (the stop bundle through O, S and P, the packer's
-  last words into the ring, at most 6 cycles) and becomes DONE at the end of the cycle in
-  which the packer writes its last word (or at once when it holds nothing). Entering DONE
-  raises the interrupt cause HIST_FROZEN.
+  last words into the ring, at most 6 cycles) and becomes DONE at the end of the cycle that
+  loads its last word into the RAM input flops, or of the stop bundle's W cycle (e + 4 for a
+  stop in E cycle e) when no word is left to write. Entering DONE raises the interrupt cause
+  HIST_FROZEN.
 * With ``AUTO_ARM = 1`` the block leaves reset in PRE as after an ARM, with one difference:
   the first captured cycle after reset is the first one whose record entered the input flops
   after reset (the record on ``rec_i`` in the cycle that ends with the first clock edge with
@@ -131,12 +134,13 @@ Status counters
 ---------------
 
 ========================= =====================================================================
-counter                   counts (32-bit, saturating, cleared by ARM)
+counter                   value (cleared by ARM)
 ========================= =====================================================================
-REG_RECORDS_IN            captured cycles with a valid record
-REG_CYCLES_IN             captured cycles
-REG_WORDS_WRITTEN         stream words written
-REG_POST_LEFT             ``post_left`` (cycles still to capture in POST)
+REG_RECORDS_IN            captured cycles with a valid record (32-bit, saturating)
+REG_CYCLES_IN             captured cycles (32-bit, saturating)
+REG_WORDS_WRITTEN         stream words written (32-bit, saturating)
+REG_POST_LEFT             ``post_left``, cycles still to capture in POST (24-bit: set to
+                          ``post_count`` when the trigger is placed, then counting down)
 ========================= =====================================================================
 
 Compression is ``REG_RECORDS_IN`` divided by the words those records took; the benches

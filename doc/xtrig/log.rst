@@ -69,8 +69,8 @@ code name         fault of the cycle
 ==== ============ ===========================================================================
 
 Each code has its enable (FAULT_EN), sticky bit, 16-bit counter (cycles with the fault), and
-the first-violation record: the fault vector of the first cycle and its time. ``fault_o`` is
-the status bank's pin: an enabled sticky bit is set.
+the first-violation record: the enabled fault vector of the first cycle and its time.
+``fault_o`` is the status bank's pin: an enabled sticky bit is set.
 
 Per port and per output counters (16-bit, saturating at 0xFFFF; CLEAR in cycle t restarts
 each at the increment of cycle t):

@@ -42,7 +42,7 @@ offset  register           acc  fields
 0x028   COMMIT_STATUS      RO   [2:0] STATE (common encoding), [11:8] REASON, 16 REJECT_ERR
 0x029   COMMIT_COUNT       RO   [15:0] landed commits
 0x02A   FAULT_STICKY       W1C  [3:0] sticky bits of the four codes
-0x02B   FV_INFO            RO   [3:0] fault vector of the first-violation cycle, 31 valid
+0x02B   FV_INFO            RO   [3:0] enabled faults of the first-violation cycle, 31 valid
 0x02C   FV_TIME            RO   its time, low word (latches the high word)
 0x02D   FV_TIME_HI         RO   latched high word
 0x02E   ONESHOT_SPENT      RO   [15:0] ports, [19:16] external outputs: ``spent``

@@ -42,8 +42,10 @@ survey_probe's states and commands (:doc:`../trace`), on the E stage:
   after reset (the record on ``rec_i`` in the cycle that ends with the first clock edge with
   ``rst_ni`` high). The three E cycles before it (E cycles 0, 1 and 2 after reset: stages I,
   C and L hold no record taken after the reset yet) are not captured; that first captured
-  cycle is the sync, with the time of its own ``rec_i`` cycle. An ARM is always later than
-  that, so after an ARM the first E cycle is captured as stated above.
+  cycle is the sync, with the time of its own ``rec_i`` cycle. An ARM acts in E cycle 2 at
+  the earliest (the register port grants from cycle 1), so the first E cycle after an ARM is
+  always captured as stated above. A DISARM acting in one of the three stops the capture as
+  in any PRE cycle: the capture is empty and holds no sync point.
 * Readout (the trace window) only in IDLE and DONE; a trace read in PRE or POST (draining
   included) returns ``err``.
 

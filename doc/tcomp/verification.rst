@@ -139,7 +139,8 @@ model: model                       the default figures and token values of the s
                                    100 % with triggers, the worst stream with a trigger in every
                                    cycle and syncs at SYNC_PROOF_MIN within STAGE_MAX, the
                                    reserved token refused, a whole capture through the block
-                                   model
+                                   model, DISARM in E cycles 2 to 4 after reset (AUTO_ARM)
+                                   through the block model
 units: pack_length_classes         6 rounds of 800 random bundles of every shape (empty, run
                                    close, marker, record, sync, run close + sync, any segment
                                    lengths up to each maximum) under the window bound, then the
@@ -234,6 +235,14 @@ top: sync_index_wrap               sync_words at SYNC_MAX, the capture stopped w
                                    of 4 x RING_WORDS stream words lies between the oldest word
                                    and the oldest sync point: REG_SYNC_OLDEST and the decoding
                                    from it
+top: disarm_after_reset            AUTO_ARM: a DISARM whose S1 cycle is E cycle 2 after reset
+                                   (the first granted write), 3, 4, 5, 6, 9 or 17, each after
+                                   its own reset, and 2 and 4 after a reset in operation, with
+                                   random records and ``trig_i``: DONE, stop cause DISARM,
+                                   HIST_FROZEN, the captured cycles and records counted from
+                                   the inputs; an empty capture holds no word and no sync
+                                   point and is readable (``RD_HIST_RANGE``, not
+                                   ``RD_HIST_RUNNING``), a non-empty one is decoded
 ================================== ==============================================================
 
 The ``r32`` build runs identification, the worst case, wrap_cuts_token, room_stop,
@@ -241,7 +250,7 @@ random_50, reset_in_operation, bad_reads, arm_edge_cases, random_registers,
 trigger_index_wrap and sync_index_wrap; ``wide16`` runs identification, both worst cases,
 long_runs, delta_limits, trigger_in_run, wrap_cuts_token, room_stop, random_50,
 random_100, capture_from_reset, commit_rejections, trigger_index_wrap, random_registers,
-time_load and sync_index_wrap;
+time_load, sync_index_wrap and disarm_after_reset;
 ``r1024`` runs every top case but wrap_cuts_token and room_stop (its random cases wrap and
 stop by their post counts). Each build ends with a line giving the records decoded bit for
 bit over its passing cases. Cases that fail against this specification stay in the suite as

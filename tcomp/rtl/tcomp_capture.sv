@@ -74,6 +74,7 @@ module tcomp_capture
   logic      [  TC_CNT_W-1:0] records_q;
   logic      [  TC_CNT_W-1:0] cycles_q;
 
+  logic                       running;
   logic                       armed;
   logic                       trig;
   logic                       cap;
@@ -82,8 +83,11 @@ module tcomp_capture
   logic                       done;
   logic                       room_stop;
 
-  assign armed = (state_q == TC_PRE || state_q == TC_POST) && !draining_q && live_q[LiveStages-1];
-  assign trig  = (l_trig_i && trig_in_en_i) || sw_trig_q;
+  // DISARM acts whenever the capture runs; the live flag only keeps the E cycles before the
+  // first record after reset from being captured (no trigger, post count or room stop there).
+  assign running = (state_q == TC_PRE || state_q == TC_POST) && !draining_q;
+  assign armed = running && live_q[LiveStages-1];
+  assign trig = (l_trig_i && trig_in_en_i) || sw_trig_q;
 
   always_comb begin
     state_d     = state_q;
@@ -109,12 +113,12 @@ module tcomp_capture
         draining_d = 1'b0;
         done       = 1'b1;
       end
+    end else if (running && disarm_i) begin
+      stop       = 1'b1;
+      draining_d = 1'b1;
+      cause_d    = TC_STOP_DISARM;
     end else if (armed) begin
-      if (disarm_i) begin
-        stop       = 1'b1;
-        draining_d = 1'b1;
-        cause_d    = TC_STOP_DISARM;
-      end else if (state_q == TC_PRE) begin
+      if (state_q == TC_PRE) begin
         cap = 1'b1;
         if (trig) begin
           place       = 1'b1;
@@ -219,8 +223,16 @@ module tcomp_capture
   assert property (!$isunknown({state_q, draining_q}));
   a_cap_or_stop :
   assert property (!(cap && stop));
+  // A capture needs the live flag; a stop needs only a running capture, and before the first
+  // record only a DISARM stops it. A DISARM in a running capture always stops it.
   a_cap_armed :
-  assert property (cap || stop |-> armed && !arm_i);
+  assert property (cap |-> armed && !arm_i && !disarm_i);
+  a_stop_running :
+  assert property (stop |-> running && !arm_i);
+  a_stop_before_live :
+  assert property (stop && !live_q[LiveStages-1] |-> disarm_i);
+  a_disarm_stops :
+  assert property (disarm_i && running && !arm_i |-> stop && cause_d == TC_STOP_DISARM);
   // Capture only in PRE and POST; a stop starts the drain, the drain ends in DONE.
   a_post_placed :
   assert property (state_q == TC_POST |-> placed_q);

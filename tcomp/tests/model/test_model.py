@@ -122,3 +122,36 @@ def test_block_capture(activity):
         return result
 
     asyncio.run(run())
+
+
+@pytest.mark.parametrize("s1", [2, 3, 4])
+def test_block_disarm_after_reset(s1):
+    """The block model alone, AUTO_ARM: a DISARM whose S1 cycle is E cycle 2, 3 or 4 after
+    reset stops the capture there. E cycles 0 to 2 and the DISARM's cycle are not captured;
+    with no word to write, DONE at the end of the stop's W cycle (E cycle + 4), HIST_FROZEN."""
+    async def run():
+        harness = Harness(Table(ring_words=32), auto_arm=True)
+        await harness.start()
+        harness.source = lambda: (1, 0x5A5A, 0)
+        model = harness.model
+        await harness.run(s1 - 1)
+        await harness.write(R.REG_DISARM, 1)
+        assert model.stop_cycle == s1 and model.stop_cause == R.STOP_DISARM
+        assert len(model.capture_log) == max(s1 - 3, 0)
+        while model.cycle <= s1 + 4:
+            assert model.state == R.PRE
+            await harness.cycle()
+        if s1 < 4:
+            # nothing coded, no word: DONE at the end of the stop bundle's W cycle
+            assert model.done_cycle == s1 + 4 and model.state == R.DONE
+            assert model.ring.count == 0 and not model.ring.syncs
+        await harness.wait_done(budget=40)
+        assert model.irq_pending >> R.IRQ_HIST_FROZEN & 1
+        value, err = await harness.read(R.REG_SYNC_OLDEST)
+        assert not err and value >> 31 == int(s1 >= 4)
+        # readout allowed in DONE: an empty ring's window read is out of range, not running
+        _, err = await harness.read(harness.table.hist_base)
+        assert err == int(s1 < 4)
+        assert s1 >= 4 or model.serr[0] == R.SERR_RD_HIST_RANGE
+
+    asyncio.run(run())

@@ -186,7 +186,9 @@ class TraceComp:
         if arm:
             self._clear(c)
             next_state = R.PRE
-        elif self.state in (R.PRE, R.POST) and not self.stopped and self.fill == 0:
+        elif self.state in (R.PRE, R.POST) and not self.stopped and (disarm or self.fill == 0):
+            # DISARM in PRE or POST stops the capture whatever the cycle: also in E cycles 0
+            # to 2 after reset, which are not captured (an empty capture).
             stop_cause = None
             if disarm:
                 stop_cause = R.STOP_DISARM
@@ -493,7 +495,10 @@ class TraceComp:
                     value = (word - ring.oldest()) | (bit << 16) | (1 << 31)
                     care = moving
                 else:
-                    care = moving
+                    # No sync point held: only [31] = 0 is fixed; the index and bit fields
+                    # are valid only while [31] is set (after an empty capture from reset
+                    # they show the sync table's unreset entry).
+                    care = (1 << 31) & moving
             elif addr == R.REG_TAIL_BITS:
                 value, care = ring.tail, moving
             elif addr == R.REG_RECORDS_IN:

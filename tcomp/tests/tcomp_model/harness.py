@@ -283,16 +283,20 @@ class Harness:
             words.append(word)
         return {"status": status, "words": words}
 
-    async def check_capture(self, what: str, figure: str = None):
+    async def check_capture(self, what: str, figure: str = None, allow_empty: bool = False):
         """Read the ring, decode it, and compare every decoded cycle with the driven inputs
-        (and, with the model, the captured window, the words and the status)."""
+        (and, with the model, the captured window, the words and the status). With
+        allow_empty, a capture that the model says coded no cycle is checked as empty."""
         await self.wait_done()
         ring = await self.read_ring()
         lockstep = self.errors
         self.errors = []
         status, words = ring["status"], ring["words"]
         try:
-            result = self._check_decoded(what, status, words)
+            if allow_empty and not self.model.capture_log:
+                result = self._check_empty(what, status, words)
+            else:
+                result = self._check_decoded(what, status, words)
         except Mismatch as exc:
             extra = (f"; and {len(lockstep)} lockstep mismatches, first: {lockstep[0]}"
                      if lockstep else "")
@@ -344,6 +348,20 @@ class Harness:
         words = [ring.index_word(r) for r in range(ring.valid())]
         decoded = decode(self.table, words, ring.tail, word - ring.oldest(), bit)
         return decoded[0].time
+
+    def _check_empty(self, what: str, status: dict, words: list) -> dict:
+        """A capture stopped before its first captured cycle: no sync point, no ring word,
+        nothing to decode."""
+        if status[R.REG_SYNC_OLDEST] >> 31 or words or status[R.REG_CYCLES_IN]:
+            raise Mismatch(f"{what}: an empty capture, but REG_SYNC_OLDEST "
+                           f"{status[R.REG_SYNC_OLDEST]:#010x}, {len(words)} valid words, "
+                           f"REG_CYCLES_IN {status[R.REG_CYCLES_IN]}")
+        return {"decoded_cycles": 0, "decoded_records": 0, "words": 0,
+                "records_in": status[R.REG_RECORDS_IN], "cycles_in": 0,
+                "words_written": status[R.REG_WORDS_WRITTEN], "sync_index": 0,
+                "stop_cause": (status[R.REG_STATUS] >> 12) & 3,
+                "wrapped": (status[R.REG_STATUS] >> 14) & 1,
+                "ratio_ring": 0.0, "ratio_total": 0.0}
 
     def _check_decoded(self, what: str, status: dict, words: list) -> dict:
         """Decode the design's ring words and compare every decoded cycle with the inputs

@@ -764,3 +764,150 @@ async def sync_index_wrap(dut):
     oldest = ring.oldest()
     if not oldest % period > ring.syncs[0][0] % period:
         raise Mismatch("intent: the boundary moved out before the stop")
+
+
+def random_records(table: Table, seed: int, trig: bool = True):
+    """Random records (valid with p 0.7, the previous record again with p 0.3) and, with
+    `trig`, trig_i high with p 0.5 in every cycle."""
+    rng = random.Random(seed)
+    state = {"record": 0}
+
+    def source():
+        if rng.random() >= 0.3:
+            state["record"] = rng.getrandbits(table.record_w)
+        return (int(rng.random() < 0.7), state["record"],
+                int(trig and rng.random() < 0.5))
+
+    return source
+
+
+async def disarm_at(h: Harness, s1: int, what: str) -> dict:
+    """From a reset just released: a DISARM whose S1 cycle is cycle `s1` (cycle 0 the first
+    with rst_ni high; the grant is high from cycle 1, so `s1` is at least 2), then the
+    stopped capture checked against the model and against what the specification fixes."""
+    table = h.table
+    await h.run(s1 - 1)
+    await disarm(h)
+    presented = h.recent[-1][0]
+    if presented + 1 != s1:
+        raise Mismatch(f"{what}: intent: the DISARM's S1 cycle is {presented + 1}, not {s1}")
+    errors = []
+    try:
+        await h.wait_done(budget=60)
+    except Mismatch as exc:
+        errors.append(str(exc))
+    captured = list(h.model.capture_log)
+    result = None
+    if not errors:
+        try:
+            result = await h.check_capture(what, allow_empty=True)
+        except Mismatch as exc:
+            errors.append(str(exc).removeprefix(f"{what}: "))
+    regs = [R.REG_STATUS, R.REG_CYCLES_IN, R.REG_RECORDS_IN, R.REG_WORDS_WRITTEN,
+            R.REG_HIST_VALID, R.REG_TAIL_BITS, R.REG_SYNC_OLDEST, R.REG_FAULT_STICKY,
+            R.REG_IRQ_PENDING]
+    values = {addr: value for addr, (value, _) in zip(regs, await h.read_many(regs))}
+    window, window_err = await h.read(table.hist_base)
+    serr, _ = await h.read(R.REG_SERR_INFO)
+    await h.write(R.REG_IRQ_ENABLE, 1 << R.IRQ_HIST_FROZEN)
+    await h.run(3)  # irq_o compared with the model in every cycle
+    # What the specification fixes, from the driven inputs alone: E cycles 0 to 2 after
+    # reset and the DISARM's S1 cycle are not captured, every E cycle between is (the
+    # default post count outlasts them), and rec_i in cycle N is in E in cycle N + 3.
+    status = values[R.REG_STATUS]
+    expect_cycles = max(s1 - 3, 0)
+    expect_records = sum(h.inputs[n][0] for n in range(expect_cycles))
+    empty = expect_cycles == 0
+    if status & 3 != R.DONE or (status >> 12) & 3 != R.STOP_DISARM or status >> 15 & 1:
+        errors.append(f"REG_STATUS {status:#06x}: state {R.STATE_NAMES[status & 3]}, stop "
+                      f"cause {(status >> 12) & 3}, draining {status >> 15 & 1}; expected "
+                      f"DONE, stop cause {R.STOP_DISARM} (DISARM), not draining")
+    if values[R.REG_FAULT_STICKY] & (1 << R.EVENT_ROOM_STOP):
+        errors.append("ROOM_STOP sticky bit set")
+    if not values[R.REG_IRQ_PENDING] >> R.IRQ_HIST_FROZEN & 1:
+        errors.append(f"REG_IRQ_PENDING {values[R.REG_IRQ_PENDING]:#x}: no HIST_FROZEN")
+    if values[R.REG_CYCLES_IN] != expect_cycles or values[R.REG_RECORDS_IN] != \
+            expect_records:
+        errors.append(f"REG_CYCLES_IN {values[R.REG_CYCLES_IN]}, REG_RECORDS_IN "
+                      f"{values[R.REG_RECORDS_IN]}; expected {expect_cycles} and "
+                      f"{expect_records}")
+    if len(captured) != expect_cycles:
+        errors.append(f"the model captured {len(captured)} cycles, not {expect_cycles}")
+    if empty:
+        # nothing coded: no word, no tail, no sync point; the index and bit fields of
+        # REG_SYNC_OLDEST are left open by the specification then and are not compared
+        if (values[R.REG_WORDS_WRITTEN], values[R.REG_HIST_VALID],
+                values[R.REG_TAIL_BITS], values[R.REG_SYNC_OLDEST] >> 31) != (0, 0, 0, 0):
+            errors.append(f"an empty capture: REG_WORDS_WRITTEN "
+                          f"{values[R.REG_WORDS_WRITTEN]}, REG_HIST_VALID "
+                          f"{values[R.REG_HIST_VALID]}, REG_TAIL_BITS "
+                          f"{values[R.REG_TAIL_BITS]}, REG_SYNC_OLDEST[31] "
+                          f"{values[R.REG_SYNC_OLDEST] >> 31}")
+        # readout is allowed in DONE: the window read is out of range, not running
+        if not window_err or serr & 7 != R.SERR_RD_HIST_RANGE:
+            errors.append(f"window read of an empty ring: err {window_err}, logged cause "
+                          f"{serr & 7}, expected {R.SERR_RD_HIST_RANGE} (RD_HIST_RANGE)")
+    elif window_err or not values[R.REG_SYNC_OLDEST] >> 31:
+        errors.append(f"window read err {window_err}, REG_SYNC_OLDEST "
+                      f"{values[R.REG_SYNC_OLDEST]:#010x}")
+    try:
+        h.check("lockstep")
+    except Mismatch as exc:
+        errors.append(str(exc))
+    if errors:
+        raise Mismatch(f"{what}: " + "; ".join(errors))
+    return {"placed": h.model.placed, "cycles": expect_cycles, "result": result}
+
+
+@cocotb.test()
+@checked("disarm_after_reset")
+async def disarm_after_reset(dut):
+    """AUTO_ARM: a DISARM whose S1 cycle is E cycle 2 after reset (the first granted write),
+    3 (the first live cycle), 4 and later, each after its own reset, with random records and
+    trig_i; twice after a reset in operation. Each stops the capture: DONE, stop cause
+    DISARM, HIST_FROZEN, the captured cycles and records counted from the inputs, an empty
+    capture readable (no RD_HIST_RUNNING), a non-empty one decoded."""
+    h = await make(dut, watchdog=100_000)
+    table = h.table
+    if not h.model.auto_arm:
+        raise Mismatch("disarm_after_reset needs a build with AUTO_ARM 1")
+    failures = []
+    outcomes = []
+    points = [("reset", s1) for s1 in (2, 3, 4, 5, 6, 9, 17)]
+    # reset in operation: in the capture from reset (S1 cycle 2), in one after ARM (4)
+    points += [("reset in operation", 2), ("reset in operation", 4)]
+    for index, (kind, s1) in enumerate(points):
+        what = f"DISARM in S1 cycle {s1} after {kind}"
+        source = random_records(table, SEED + 60 + index)
+        await h.reset(2)
+        if kind != "reset":
+            # a capture running (the one from reset, or one after ARM) for 300 cycles with
+            # trig_i low, so that it is still in PRE; a read in flight, then one cycle of
+            # reset with the stream going on
+            h.source = random_records(table, SEED + 80 + index, trig=False)
+            if s1 != 2:
+                await arm(h)
+            await h.run(300)
+            h.submit(False, R.REG_STATUS)
+            await h.run(2)
+            if h.model.state != R.PRE or h.model.stopped:
+                raise Mismatch(f"{what}: intent: the capture is not running at the reset")
+            await h.reset(1, drive_source=True)
+        h.source = source
+        try:
+            point = await disarm_at(h, s1, what)
+            outcomes.append((s1, point))
+            dut._log.info(f"{what}: {point['cycles']} cycles captured, trigger placed "
+                          f"{point['placed']}, {h.model.ring.count} words")
+        except Mismatch as exc:
+            failures.append(str(exc))
+            dut._log.error(str(exc))
+            h.errors = []
+    h.source = None
+    if failures:
+        raise Mismatch(f"{len(failures)} of {len(points)} points failed: "
+                       + " | ".join(failures))
+    later = [outcome for s1, outcome in outcomes if s1 >= 4]
+    if not any(o["placed"] for o in later) or all(o["placed"] for o in later):
+        raise Mismatch("intent: the captures with cycles were not both with and without "
+                       "a placed trigger")

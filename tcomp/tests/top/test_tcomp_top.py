@@ -22,14 +22,15 @@ CASES = {
               "random_10", "random_50", "random_100", "reset_in_operation",
               "capture_from_reset", "bad_reads", "commit_rejections", "interrupts",
               "time_load", "arm_edge_cases", "random_registers", "trigger_index_wrap",
-              "sync_index_wrap"],
+              "sync_index_wrap", "disarm_after_reset"],
     "r32": ["identification", "worst_case_full_rate", "wrap_cuts_token", "room_stop",
             "random_50", "reset_in_operation", "bad_reads", "arm_edge_cases",
             "random_registers", "trigger_index_wrap", "sync_index_wrap"],
     "wide16": ["identification", "worst_case_full_rate", "worst_case_trigger_every_cycle",
                "long_runs", "delta_limits", "trigger_in_run", "wrap_cuts_token", "room_stop",
                "random_50", "random_100", "capture_from_reset", "commit_rejections",
-               "trigger_index_wrap", "random_registers", "time_load", "sync_index_wrap"],
+               "trigger_index_wrap", "random_registers", "time_load", "sync_index_wrap",
+               "disarm_after_reset"],
 }
 # Cases that fail against the specification: (build, case) -> reason.
 KNOWN_FAILURES = {}

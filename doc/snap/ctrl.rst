@@ -194,8 +194,10 @@ Commit landing
 
 The configuration is ``cmn_cfg_shadow`` with ``land_en`` = idle: a COMMIT lands in its S1
 cycle when the controller is idle, else it is pending and lands in the first idle cycle
-(never during a dump, a select pass or a test); a trigger in the landing cycle is missed.
-A landing that changes the mask starts the select pass in the next cycle
-(:doc:`chain`); its triggers are missed until the pass ends. The geometry of the active
-selection (``P``, ``Z``, ``B``, ``lanes_log2``) is registered from the active copy; it is
-first used at least ``SEGMENTS + 1`` cycles after a landing.
+(never during a dump, a select pass or a test); a trigger in the landing cycle is missed,
+under the copy active in that cycle, the one before the landing: its ``trig_in_en`` and
+``periodic_en`` choose the sources, its ``fault_en`` gates TRIG_MISSED. A landing that
+changes the mask starts the select pass in the next cycle (:doc:`chain`); its triggers are
+missed until the pass ends. The geometry of the active selection (``P``, ``Z``, ``B``,
+``lanes_log2``) is registered from the active copy; it is first used at least
+``SEGMENTS + 1`` cycles after a landing.

@@ -100,8 +100,12 @@ Fault codes, the first-violation record and ``trig_o``
 
 Four codes, each with its enable in ``fault_en``, a sticky bit and a 16-bit saturating
 counter (``cmn_status_bank``). Each fault is handed to the status bank in the cycle after
-the cycle that decides it; the record's time is the time base of that cycle. In a cycle
-with several, the record takes the lowest code.
+the cycle that decides it; the record's time is the time base of that cycle. A fault is
+gated, counted and recorded (sticky bit, counter, record, ``trig_o``, interrupt cause
+FAULT) under the ``fault_en`` of the copy active in the cycle that decides it, registered
+with the fault, so a COMMIT landing at the end of that cycle does not change whether it is
+kept; ``fault_o`` masks the sticky bits with the active copy. In a cycle with several
+enabled faults, the record takes the lowest code.
 
 ===== ================ ======================================= ===========================
 code  name             raised                                  record: segment, pos, seen
@@ -188,7 +192,7 @@ reason name             staged copy
 ====== ================ ======================================================================
 
 A valid COMMIT lands in its S1 cycle when the controller is idle, else it is PENDING and
-lands in the first idle cycle, before any trigger of that cycle (:doc:`ctrl`); while
+lands in the first idle cycle, which it takes from any trigger (:doc:`ctrl`); while
 pending, staged writes are dropped and logged (``WR_STAGED_LOCKED``) and CANCEL drops it.
 
 Memory window

@@ -136,10 +136,11 @@ inputs ``stg_we_i``, ``stg_cfg_i``, ``commit_i``, ``cancel_i``, ``clear_i``,
 ``rejected_o`` (C events), as in :doc:`../common/index`.
 
 ``snap_status`` is ``cmn_status_bank`` with four codes and ``snap_viol_t`` records:
-inputs ``fault_i`` (the registered events), ``rec_i``, ``en_i`` (``fault_en``),
-``time_i``, ``clear_i``, ``sticky_clr_i``, ``sw_trig_i``; outputs ``any_o`` (C),
-``sticky_o``, ``count_o``, ``first_valid_o``, ``first_rec_o``, ``first_time_o``,
-``fault_pin_o`` and ``trig_o`` (F).
+inputs ``fault_i`` (the registered events), ``rec_i`` (the record of the lowest code
+enabled in ``evt_en_i``), ``evt_en_i`` (``fault_en`` of the deciding cycle, registered with
+the events), ``pin_en_i`` (``fault_en`` of the active copy), ``time_i``, ``clear_i``,
+``sticky_clr_i``, ``sw_trig_i``; outputs ``any_o`` (C), ``sticky_o``, ``count_o``,
+``first_valid_o``, ``first_rec_o``, ``first_time_o``, ``fault_pin_o`` and ``trig_o`` (F).
 
 Slave (``snap_slave``)
 ----------------------

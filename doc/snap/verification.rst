@@ -5,7 +5,7 @@ The block is verified against a Python reference model written from this specifi
 (:doc:`chain`, :doc:`ctrl`, :doc:`registers`), not from the RTL. Every expected value comes
 from the model or from a case worked out by hand, never from the design. ``make test-snap``
 runs ``python -m pytest -q snap/tests``: the model's unit tests, the segment bench, the
-controller bench on two builds, and the top-level benches on four builds, 86 cases of which
+controller bench on two builds, and the top-level benches on four builds, 90 cases of which
 3 are known failures (about four minutes on two cores from a clean build folder on a loaded
 machine, about a minute with the builds in place).
 
@@ -82,6 +82,9 @@ block_capture_and_ring                  20 snapshots: capture cycle, done cycle,
                                         20th at line 0, held 19
 block_missed_and_refused                triggers in A + 1 and in the done cycle missed, the next
                                         accepted
+block_landing_gate                      a trigger missed in a landing cycle L, ``fault_en`` 0xF
+                                        staged to 0xB: counted, ``trig_o`` in L + 2, ``fault_o``
+                                        low; 0xB staged to 0xF: not counted
 ======================================= =========================================================
 
 Segment bench (``snap/tests/seg/``)
@@ -238,6 +241,22 @@ reads_during_dump         window reads during a dump: RD_HIST_RUNNING; status se
                           beyond ``valid``: RD_HIST_RANGE; the error log
 commit_pending            COMMIT during a dump pending, lands in the first idle cycle; staged
                           write while pending dropped (WR_STAGED_LOCKED); CANCEL
+landing_missed_trigger    from reset, CLEAR, ``fault_en`` 0xF staged to 0xB and 0xB to 0xF,
+                          the COMMIT landing in its S1 cycle L, trig_i seen in L - 2 to L + 2:
+                          the trigger missed in L is decided under the copy active in L (0xF:
+                          REG_FAULT_COUNT2 1, sticky bit 2, record code 2 seen 1, ``trig_o``
+                          in L + 2, ``fault_o`` low under 0xB; 0xB: none of these), the others
+                          accepted; then with a new mask too: those missed in the select pass
+                          under the landed copy; registers, ``trig_o`` and ``fault_o`` in
+                          L - 3 to L + 8 against values worked out by hand
+pending_missed_trigger    the same with the COMMIT written during a dump, pending, landing in
+                          the first idle cycle L: the triggers seen in L - 2, L - 1 (the
+                          dump's last cycles) and L decided under the old copy, ``fault_o``
+                          high in L + 1 and low from L + 2 when 0xB lands; L + 1 and L + 2
+                          accepted
+fault_pin_at_landing      TRIG_MISSED's sticky bit set: a COMMIT landing in X that disables
+                          it leaves ``fault_o`` high in X + 1 and low from X + 2; one that
+                          enables it again, low in X + 1 and high from X + 2
 chain_test             S  F = SEGMENTS; a test queued during a dump; a second write ignored
 rearm_clear_time          REARM queued during a dump, applied after it; time-base load seen in
                           the next header; CLEAR
@@ -314,9 +333,20 @@ header check without the marker byte             missed until header_corruption 
 Known failures
 --------------
 
-None at present. A case that fails against the specification is marked
-``xfail(strict=True)`` in its bench's pytest file (``KNOWN_FAILURES``), with its reason, and
-listed here.
+A case that fails against the specification is marked ``xfail(strict=True)`` in its
+bench's pytest file (``KNOWN_FAILURES``), with its reason, and listed here. Three, all in the
+controller bench (``snap/tests/ctrl/test_snap_ctrl.py``):
+
+=================================== ==========================================================
+case                                reason
+=================================== ==========================================================
+``abandon_cycle`` (s4w4 and s2w8)   the RTL abandons a dump in cycle t + B + 79 where the
+                                    watchdog's text abandons a payload not all back by
+                                    t + B + 80
+``abandon_record_end`` (s2w8)       a record that ends in the cycle before the abandon makes
+                                    the CHAIN_BROKEN record name that record's segment, not
+                                    the next selected one
+=================================== ==========================================================
 
 Readings the model takes where this specification leaves a choice: a landing and an
 applied REARM in one cycle load the periodic timer from the landing copy; a CHAIN_BROKEN of

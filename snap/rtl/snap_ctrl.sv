@@ -39,6 +39,7 @@ module snap_ctrl
   localparam int unsigned Lines = SNAP_WORDS / SNAP_LINE_WORDS;
   localparam int unsigned LineW = (Lines > 1) ? $clog2(Lines) : 1;
   localparam int BadWidth = snap_bad_width(SEG_W_TAB, SEGMENTS);
+  localparam snap_cfg_t CfgReset = snap_cfg_reset(SEGMENTS, 6'(CHAIN_W));
 
   if (SEGMENTS < 1 || SEGMENTS > SNAP_MAX_SEGMENTS) begin : gen_bad_segments
     $fatal(1, "snap_ctrl: SEGMENTS must be 1 to 32");
@@ -294,10 +295,15 @@ module snap_ctrl
   );
 
   // -------------------------------------------------------------------------------------------
-  // Fault events: registered one cycle after they are decided, with their records; in a cycle
-  // with several enabled ones the record is the lowest code's.
+  // Fault events: registered one cycle after they are decided, with their records and with the
+  // enables active in the deciding cycle. That registered copy gates the events in the status
+  // bank and picks the record, so a COMMIT landing at the end of the deciding cycle neither
+  // drops an enabled fault nor keeps a disabled one. The pin mask takes the active copy, so
+  // that fault_o follows a COMMIT landing at the end of cycle X from X + 2. In a cycle with
+  // several enabled ones the record is the lowest code's.
   // -------------------------------------------------------------------------------------------
   logic       [SNAP_NUM_FAULTS-1:0] fault_q;
+  logic       [SNAP_NUM_FAULTS-1:0] fault_en_q;
   snap_viol_t                       broken_rec_q;
   snap_viol_t                       length_rec_q;
   snap_viol_t                       trig_rec_q;
@@ -306,12 +312,14 @@ module snap_ctrl
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fault_q <= '0;
+      fault_q    <= '0;
+      fault_en_q <= CfgReset.fault_en;
     end else begin
       fault_q[SF_CHAIN_BROKEN] <= broken;
       fault_q[SF_CHAIN_LENGTH] <= test_bad || select_timeout;
       fault_q[SF_TRIG_MISSED]  <= missed;
       fault_q[SF_TRIG_FULL]    <= refused;
+      fault_en_q               <= active.fault_en;
     end
   end
 
@@ -336,7 +344,7 @@ module snap_ctrl
     };
   end
 
-  assign fault_enabled = fault_q & active.fault_en;
+  assign fault_enabled = fault_q & fault_en_q;
 
   always_comb begin
     if (fault_enabled[SF_CHAIN_BROKEN]) begin
@@ -360,7 +368,8 @@ module snap_ctrl
       .rst_ni       (rst_ni),
       .fault_i      (fault_q),
       .rec_i        (fault_rec),
-      .en_i         (active.fault_en),
+      .evt_en_i     (fault_en_q),
+      .pin_en_i     (active.fault_en),
       .time_i       (time_now),
       .clear_i      (cmd_clear),
       .sticky_clr_i (sticky_clr),
@@ -476,6 +485,13 @@ module snap_ctrl
   assert property (snap_done |-> running);
   a_outputs_known :
   assert property (!$isunknown({trig_o, fault_o, irq_o, slv_gnt_o, chain_ctl_o}));
+  // The events reach the bank under the enables of their deciding cycle, and the record and
+  // the bank's event gate use that one copy: the record is always of an enabled code.
+  a_evt_en_deciding :
+  assert property (1'b1 |=> fault_en_q == $past(active.fault_en));
+  a_record_enabled :
+  assert property (fault_any == (fault_enabled != '0) &&
+                   (!fault_any || fault_enabled[fault_rec.code]));
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -1,6 +1,7 @@
 // snap_status: fault status of the snapshot chain on the common status bank. Takes the fault
 // events of the cycle (registered by the controller one cycle after they are decided) with
-// their record, and drives trig_o after each enabled fault cycle and each software trigger.
+// their record and the enables registered with them, and drives trig_o after each enabled
+// fault cycle and each software trigger.
 
 module snap_status
   import cmn_pkg::*;
@@ -10,7 +11,10 @@ module snap_status
     input  logic                                            rst_ni,
     input  logic       [SNAP_NUM_FAULTS-1:0]                fault_i,
     input  snap_viol_t                                      rec_i,
-    input  logic       [SNAP_NUM_FAULTS-1:0]                en_i,
+    // evt_en_i: the enables registered with the faults, those of the cycle that decided them;
+    // pin_en_i: the enables of the active configuration of this cycle, for the pin.
+    input  logic       [SNAP_NUM_FAULTS-1:0]                evt_en_i,
+    input  logic       [SNAP_NUM_FAULTS-1:0]                pin_en_i,
     input  logic       [     CMN_TIME_W-1:0]                time_i,
     input  logic                                            clear_i,
     input  logic       [SNAP_NUM_FAULTS-1:0]                sticky_clr_i,
@@ -37,8 +41,8 @@ module snap_status
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .fault_i      (fault_i),
-      .evt_en_i     (en_i),
-      .pin_en_i     (en_i),
+      .evt_en_i     (evt_en_i),
+      .pin_en_i     (pin_en_i),
       .rec_i        (rec_i),
       .time_i       (time_i),
       .clear_i      (clear_i),

@@ -6,7 +6,7 @@ import random
 import pytest
 
 from snap_model import defs as D
-from snap_model.block import Block
+from snap_model.block import Access, Block
 from snap_model.chain import Chain, SegChain, Token
 
 BUILDS = {
@@ -210,3 +210,37 @@ def test_block_missed_and_refused():
     assert outcomes == [(accept, "accepted"), (accept + 1, "missed"), (done, "missed"),
                         (done + 1, "accepted")]
     assert block.counts[D.TRIG_MISSED] == 2
+
+
+def test_block_landing_gate():
+    """A trigger missed in a COMMIT's landing cycle L is decided under the copy active in L:
+    fault_en 0xF staged to 0xB counts it (trig_o in L + 2; the pin masked by 0xB from then),
+    0xB staged to 0xF does not."""
+    p = BUILDS["default"]
+    for old_en, new_en in ((0xF, 0xB), (0xB, 0xF)):
+        block = Block(p, data_at=lambda c: [0] * p.SEGMENTS)
+        run_block(block, 3)
+        if old_en != D.reset_config(p).fault_en:
+            c = block.cycle
+            run_block(block, 6, accesses={
+                c: Access(True, D.CFG_STAGED + D.CFG_FAULT_EN, old_en),
+                c + 1: Access(True, D.REG_COMMAND, D.CMD_COMMIT)})
+        c = block.cycle
+        landing = c + 3
+        accesses = {c: Access(True, D.REG_COMMAND, D.CMD_CLEAR),
+                    c + 1: Access(True, D.CFG_STAGED + D.CFG_FAULT_EN, new_en),
+                    landing - 1: Access(True, D.REG_COMMAND, D.CMD_COMMIT)}
+        pins = {}
+        for _ in range(12):
+            pins[block.cycle] = block.pins_out()
+            block.step(int(block.cycle == landing - 1), accesses.get(block.cycle))
+        counted = old_en >> D.TRIG_MISSED & 1
+        assert block.last_landing == landing
+        assert block.triggers == [(landing, 1 << D.SRC_TRIG_IN, "missed")]
+        assert block.counts[D.TRIG_MISSED] == counted
+        assert block.sticky == counted << D.TRIG_MISSED
+        assert block.fv[:4] == (D.TRIG_MISSED, 0, 0, 1 << D.SRC_TRIG_IN) if counted else (
+            block.fv is None)
+        assert [cycle - landing for cycle, pin in pins.items() if pin[0]] == (
+            [2] if counted else [])
+        assert not any(pin[1] for pin in pins.values())

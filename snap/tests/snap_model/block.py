@@ -98,6 +98,9 @@ class Block:
         self.counts = [0] * D.NUM_FAULTS
         self.fv = None  # (code, segment, pos, seen, time)
         self.faults_at = {}  # hand-over cycle -> [(code, segment, pos, seen)]
+        # fault_en of the copy active in the previous cycle: the copy under which the faults
+        # handed over in this cycle were decided (the status bank's event gate)
+        self.decided_en = self.staged.fault_en
         self.busy_kind = None
         self.busy_until = -1
         self.snap = None
@@ -299,9 +302,12 @@ class Block:
         # Events of passes running
         irq_ev |= self.pass_events(c)
 
-        # Status bank: faults handed over in this cycle
+        # Status bank: faults handed over in this cycle, gated by the copy active in the cycle
+        # that decided them (a landing in that cycle takes effect only after it); the pin is
+        # masked by the copy active in this cycle
         handed = self.faults_at.pop(c, [])
-        enabled = [f for f in handed if (active.fault_en >> f[0]) & 1]
+        enabled = [f for f in handed if (self.decided_en >> f[0]) & 1]
+        self.decided_en = active.fault_en
         vector = 0
         for f in enabled:
             vector |= 1 << f[0]

@@ -17,9 +17,15 @@ class TopEnv(Env):
         self.irq_rises = []
         self.handshakes = {}
         self._irq_prev = 0
+        self.pins = {}  # cycle -> (trig_o, fault_o) of the design, since the last reset
+
+    def on_reset(self):
+        super().on_reset()
+        self.pins = {}
 
     def sample_outputs(self):
         super().sample_outputs()
+        self.pins[self.cycle_no] = (int(self.dut.trig_o.value), int(self.dut.fault_o.value))
         irq = int(self.dut.irq_o.value)
         if irq and not self._irq_prev:
             self.irq_rises.append(self.cycle_no)
@@ -483,6 +489,177 @@ async def commit_pending(dut):
     await env.wait_idle()
     await env.read_many([D.REG_COMMIT_STATUS, D.CFG_ACTIVE + D.CFG_SELECT])
     env.finish("commit_pending")
+
+
+# -- a COMMIT landing next to a missed trigger -------------------------------------------------
+
+# Offsets of the trigger's cycle from the landing cycle L, the gate's cycle pinned both ways.
+LANDING_OFFSETS = (-2, -1, 0, 1, 2)
+# Cycles around L in which trig_o and fault_o are checked against the worked-out values.
+PIN_WINDOW = (-3, 9)
+
+
+def landing_worked_out(variant: str, offset: int, old_en: int, new_en: int, landing: int):
+    """Worked out from the specification (controller chapter, Triggers and Commit landing;
+    register chapter, Fault codes; common status bank) for a trigger seen in cycle
+    landing + offset, old_en active until the landing, new_en after it:
+    (outcome, counted, trig_o high cycles, fault_o high cycles within the window).
+
+    'idle': the COMMIT lands in its S1 cycle L, the mask unchanged: only L is missed (an
+    earlier trigger is accepted and the COMMIT then waits; a later one is accepted after the
+    landing). 'select': the same COMMIT also changes the mask, so the select pass from L + 1
+    misses the later triggers too. 'pending': the COMMIT waits for a dump whose done cycle
+    is L - 1: the triggers up to L are missed, the later ones accepted. A missed trigger of
+    cycle X is decided in X under the copy active in X (old_en up to L), handed to the status
+    bank in X + 1 and pulses trig_o in X + 2; the pin is masked by the copy active in each
+    cycle, so it follows a landing at the end of L from L + 2."""
+    seen = landing + offset
+    missed = {"idle": offset == 0, "select": offset >= 0, "pending": offset <= 0}[variant]
+    outcome = "missed" if missed else "accepted"
+    decided_under = old_en if seen <= landing else new_en
+    counted = missed and bool(decided_under >> D.TRIG_MISSED & 1)
+    trig_high = [seen + 2] if counted else []
+    fault_high = []
+    if counted:
+        for cycle in range(seen + 1, landing + PIN_WINDOW[1] - 1):
+            pin_en = old_en if cycle <= landing else new_en
+            if pin_en >> D.TRIG_MISSED & 1:
+                fault_high.append(cycle + 1)
+    return outcome, counted, trig_high, fault_high
+
+
+def pin_cycles(env: TopEnv, landing: int, which: int) -> list:
+    """Offsets from L of the window's cycles with trig_o (which 0) or fault_o (1) high."""
+    low, high = PIN_WINDOW
+    return [c - landing for c in range(landing + low, landing + high) if env.pins[c][which]]
+
+
+async def landing_run(env: TopEnv, variant: str, offset: int, old_en: int, new_en: int) -> str:
+    """From reset (old_en committed first unless it is the reset value): CLEAR, stage
+    fault_en = new_en (and, for 'select', a new mask), the COMMIT with its S1 cycle L (for
+    'pending' written during a dump whose done cycle is L - 1), trig_i high in
+    L - 1 + offset; then the status bank's registers, trig_o and fault_o against the values
+    worked out by hand. Returns a line for the figure."""
+    p = env.p
+    what = f"{variant} fault_en {old_en:#x} to {new_en:#x}, trigger in L{offset:+d}"
+    await env.reset_in_operation(2)
+    await env.cycles(2)
+    if old_en != D.reset_config(p).fault_en:
+        await env.write(D.CFG_STAGED + D.CFG_FAULT_EN, old_en)
+        await env.command(D.CMD_COMMIT)
+        await env.wait_idle()
+    if variant == "pending":
+        await env.trigger_pin()
+        await env.cycles(5)
+    await env.command(D.CMD_CLEAR)
+    await env.write(D.CFG_STAGED + D.CFG_FAULT_EN, new_en)
+    if variant == "select":
+        await env.write(D.CFG_STAGED + D.CFG_SELECT, p.all_mask >> 1)
+    if variant == "pending":
+        landing = env.model.snap.done + 1
+        await env.command(D.CMD_COMMIT)
+        await env.cycle()
+        if env.model.commit_state != D.COMMIT_PENDING:
+            env.error(f"{what}: the model's COMMIT is not pending during the dump")
+    else:
+        landing = env.cycle_no + 3
+    env.pulse_trig(landing - 1 + offset)
+    if variant != "pending":
+        while env.cycle_no < landing - 1:
+            await env.cycle()
+        env.post(True, D.REG_COMMAND, D.CMD_COMMIT)  # handshake in L - 1, S1 in L
+    while env.cycle_no < landing + PIN_WINDOW[1]:
+        await env.cycle()
+    await env.wait_idle()
+    regs = [D.REG_FAULT_COUNT0 + D.TRIG_MISSED, D.REG_FAULT_STICKY, D.REG_FV_INFO,
+            D.REG_FV_SEEN, D.REG_FV_POS, D.REG_FV_TIME, D.REG_IRQ_PENDING, D.REG_STATUS,
+            D.REG_COMMIT_STATUS, D.CFG_ACTIVE + D.CFG_FAULT_EN]
+    values = [value for value, _ in await env.read_many(regs)]
+
+    outcome, counted, trig_high, fault_high = landing_worked_out(variant, offset, old_en,
+                                                                 new_en, landing)
+    model = env.model
+    seen = landing + offset
+    got = [o for c, s, o in model.triggers if c == seen]
+    env.expect(f"{what}: model outcome of the trigger", got, [outcome])
+    if outcome == "missed" or variant == "pending":
+        env.expect(f"{what}: model landing cycle", model.last_landing, landing)
+    got = values[:4]
+    want = [int(counted), (1 << D.TRIG_MISSED) if counted else 0,
+            (D.TRIG_MISSED | 1 << 31) if counted else 0,
+            (1 << D.SRC_TRIG_IN) if counted else 0]
+    env.expect(f"{what}: REG_FAULT_COUNT2, REG_FAULT_STICKY, REG_FV_INFO, REG_FV_SEEN", got,
+               want)
+    env.expect(f"{what}: REG_CFG active fault_en", values[9], new_en)
+    trig_seen = pin_cycles(env, landing, 0)
+    fault_seen = pin_cycles(env, landing, 1)
+    env.expect(f"{what}: trig_o high in L + these cycles", trig_seen,
+               [c - landing for c in trig_high])
+    env.expect(f"{what}: fault_o high in L + these cycles", fault_seen,
+               [c - landing for c in fault_high])
+    pulse = "".join(f" L{c:+d}" for c in trig_seen) or " none"
+    return f"L{offset:+d} {outcome}: count {values[0]}, trig_o{pulse}"
+
+
+async def landing_sweep(dut, case: str, variants) -> None:
+    env = await setup(dut, case)
+    for variant in variants:
+        for old_en, new_en in ((0xF, 0xB), (0xB, 0xF)):
+            lines = []
+            for offset in LANDING_OFFSETS:
+                lines.append(await landing_run(env, variant, offset, old_en, new_en))
+            env.figure(f"{variant}, fault_en {old_en:#x} to {new_en:#x}, trigger seen in "
+                       f"{'; '.join(lines)}")
+    env.finish(case)
+
+
+@cocotb.test()
+async def landing_missed_trigger(dut):
+    """A COMMIT landing in its S1 cycle L while idle, fault_en 0xF to 0xB and 0xB to 0xF
+    (the mask unchanged, then also a new mask): the trigger missed in L is decided under the
+    copy active in L, those missed from L + 1 under the landed one; trigger in L - 2 to
+    L + 2; count, sticky bit, record, trig_o and fault_o."""
+    await landing_sweep(dut, "landing_missed_trigger", ("idle", "select"))
+
+
+@cocotb.test()
+async def pending_missed_trigger(dut):
+    """A COMMIT written during a dump, pending, landing in the first idle cycle L after it:
+    the triggers missed up to L (the dump's last cycles, the landing cycle) are decided
+    under the old copy; trigger in L - 2 to L + 2, both directions of fault_en."""
+    await landing_sweep(dut, "pending_missed_trigger", ("pending",))
+
+
+@cocotb.test()
+async def fault_pin_at_landing(dut):
+    """fault_o is masked by the active copy: with TRIG_MISSED's sticky bit set, a COMMIT
+    landing in X that disables it leaves fault_o high in X + 1 and low from X + 2; one that
+    enables it again leaves it low in X + 1 and high from X + 2."""
+    env = await setup(dut, "fault_pin_at_landing")
+    # a trigger accepted and one missed in its busy window: sticky bit 2, fault_o high
+    trig = await env.trigger_pin()
+    env.pulse_trig(trig + 5)
+    await env.wait_idle()
+    await env.read_many([D.REG_FAULT_STICKY, D.REG_STATUS])
+    summary = []
+    for fault_en, before in ((0xB, 1), (0xF, 0)):
+        await env.write(D.CFG_STAGED + D.CFG_FAULT_EN, fault_en)
+        landing = env.cycle_no + 1  # the COMMIT's handshake in this cycle, S1 in the next
+        env.post(True, D.REG_COMMAND, D.CMD_COMMIT)
+        await env.cycles(12)
+        env.expect(f"fault_en {fault_en:#x}: model landing cycle", env.model.last_landing,
+                   landing)
+        got = [env.pins[c][1] for c in range(landing - 2, landing + 10)]
+        want = [before] * 4 + [1 - before] * 8  # X - 2 .. X + 1, then X + 2 ..
+        env.expect(f"fault_en {fault_en:#x}: fault_o in X - 2 .. X + 9", got, want)
+        await env.read_many([D.REG_STATUS, D.REG_FAULT_STICKY])
+        first = next((c - landing for c in range(landing, landing + 10)
+                      if env.pins[c][1] != before), None)
+        summary.append(f"COMMIT fault_en {fault_en:#x} landing in X: fault_o "
+                       f"{'falls' if before else 'rises'} in X{first:+d}"
+                       if first is not None else f"fault_en {fault_en:#x}: fault_o stays")
+    env.figure(f"{'; '.join(summary)} (specified X+2)")
+    env.finish("fault_pin_at_landing")
 
 
 @cocotb.test()

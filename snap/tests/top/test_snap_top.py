@@ -35,7 +35,8 @@ FULL = ["identification", "capture_trig_in", "capture_sw_trigger", "select_masks
         "chain_w_lanes", "trigger_during_dump", "triggers_during_passes", "stop_when_full",
         "ring_mode",
         "periodic_timer", "periodic_priority", "sources_and_enables", "reads_during_dump",
-        "commit_pending",
+        "commit_pending", "landing_missed_trigger",
+        "pending_missed_trigger", "fault_pin_at_landing",
         "chain_test", "rearm_clear_time", "reset_in_operation", "random_traffic"]
 SHORT = ["identification", "capture_trig_in", "select_masks", "chain_w_lanes",
          "trigger_during_dump", "triggers_during_passes", "stop_when_full", "ring_mode",
@@ -53,7 +54,8 @@ ENTRY = Entry(HERE, "snap_top_tb", "cocotb_snap_top", BUILDS, SEED)
 FIGURES = {"capture_trig_in", "capture_sw_trigger", "select_masks", "chain_w_lanes",
            "trigger_during_dump", "stop_when_full", "ring_mode", "periodic_timer",
            "periodic_priority", "triggers_during_passes",
-           "chain_test", "random_traffic"}
+           "landing_missed_trigger", "pending_missed_trigger",
+           "fault_pin_at_landing", "chain_test", "random_traffic"}
 
 
 @pytest.mark.parametrize("build,case", ENTRY.params(CASES, KNOWN_FAILURES))

@@ -112,18 +112,6 @@ module ddr3_timing_checker
       .trig_o       (tap_trig)
   );
 
-  // The external trigger travels with the commands of its T cycle: one flop for D, so that
-  // the history sees it in the E cycle of those commands.
-  logic trig_e_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      trig_e_q <= 1'b0;
-    end else begin
-      trig_e_q <= tap_trig;
-    end
-  end
-
   // -----------------------------------------------------------------------------------------
   // D: decode and mode tracking
   // -----------------------------------------------------------------------------------------
@@ -159,6 +147,25 @@ module ddr3_timing_checker
       .bl_mode_o (bl_mode),
       .mode_o    (mode_e)
   );
+
+  // The history's trigger settings are registered in D from the same active copy as the
+  // rules' limits and enables: the external trigger travels with the commands of its T cycle,
+  // gated by trig_in_en of their D cycle, and the freeze count of an E cycle is that of its
+  // commands' D cycle, whichever source triggers the ring in that E cycle.
+  localparam logic [15:0] FreezeReset = 16'(HIST_DEPTH / 2);
+
+  logic        ext_trig_e_q;
+  logic [15:0] freeze_count_e_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ext_trig_e_q     <= 1'b0;
+      freeze_count_e_q <= FreezeReset;
+    end else begin
+      ext_trig_e_q     <= tap_trig && cfg_active.trig_in_en;
+      freeze_count_e_q <= cfg_active.freeze_count;
+    end
+  end
 
   // -----------------------------------------------------------------------------------------
   // E: rules
@@ -318,10 +325,10 @@ module ddr3_timing_checker
   assign fault_o = fault_pin;
 
   // The history freezes on the first enabled violation, the external trigger when enabled,
-  // and the software trigger.
+  // and the software trigger, all under the set of the E cycle's commands.
   logic hist_trig;
 
-  assign hist_trig = any_fault || (trig_e_q && cfg_active.trig_in_en) || cmd_sw_trig;
+  assign hist_trig = any_fault || ext_trig_e_q || cmd_sw_trig;
 
   ddr3_hist #(
       .PHASES    (PHASES),
@@ -332,7 +339,7 @@ module ddr3_timing_checker
       .cmd_i         (cmd_e),
       .time_i        (time_now),
       .trig_i        (hist_trig),
-      .freeze_count_i(cfg_active.freeze_count),
+      .freeze_count_i(freeze_count_e_q),
       .rearm_i       (cmd_rearm),
       .rd_req_i      (hist_rd_req),
       .rd_index_i    (hist_rd_index),
@@ -365,6 +372,19 @@ module ddr3_timing_checker
   // The history is triggered by every enabled violation while it records.
   a_hist_trig_on_fault :
   assert property (any_fault |-> hist_trig);
+  // The history's trigger settings and the rules' fault enables are one copy: the
+  // configuration active in the D cycle of the E cycle's commands.
+  logic [DT_NUM_FAULTS+16:0] set_of_d;
+
+  assign set_of_d = {
+    tap_trig && cfg_active.trig_in_en, cfg_active.freeze_count, cfg_active.fault_en
+  };
+
+  a_hist_cfg_of_d_cycle :
+  assert property (rst_ni |=> {ext_trig_e_q, freeze_count_e_q, mode_e.fault_en} == $past(set_of_d));
+  // The freeze count the ring takes is of a validated set: the trigger entry stays.
+  a_hist_freeze_in_range :
+  assert property (freeze_count_e_q < 16'(HIST_DEPTH));
   // Every output is known out of reset.
   a_outputs_known :
   assert property (!$isunknown({trig_o, fault_o, irq_o, slv_gnt_o}));

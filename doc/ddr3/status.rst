@@ -86,11 +86,13 @@ entries at PHASES 1 (2,048 bits) stay in flops (table of ``cmn_hist_ram`` in
 
 Trigger of the ring (its ``trig_i``): an E cycle with an enabled fault, the tapped
 ``trig_i`` pin when ``trig_in_en`` is set (taken in the E cycle of its T cycle, like a
-command), or a SW_TRIGGER command (in its S1 cycle). ``freeze_count`` entries after the
-trigger cycle are written, then the ring is FROZEN (interrupt cause HIST_FROZEN). While
-RECORDING or POST a history read returns ``err`` (``RD_HIST_RUNNING``); in FROZEN a read of
-entry ``r >= valid`` returns ``err`` (``RD_HIST_RANGE``). REARM empties the ring and records
-again. Reset: RECORDING, empty.
+command), or a SW_TRIGGER command (in its S1 cycle). ``trig_in_en`` and ``freeze_count`` are
+those of the set that checks the trigger cycle's commands, registered in their D cycle with
+the fault enables (so a SW_TRIGGER whose S1 cycle is the one after a COMMIT's takes the old
+set's count). ``freeze_count`` entries after the trigger cycle are written, then the
+ring is FROZEN (interrupt cause HIST_FROZEN). While RECORDING or POST a history read returns
+``err`` (``RD_HIST_RUNNING``); in FROZEN a read of entry ``r >= valid`` returns ``err``
+(``RD_HIST_RANGE``). REARM empties the ring and records again. Reset: RECORDING, empty.
 
 Configuration (``ddr3_cfg``, on ``cmn_cfg_shadow``)
 ---------------------------------------------------

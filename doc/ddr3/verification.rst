@@ -142,7 +142,9 @@ model                   truth table, burst chop by mode, CKE events, MR0/MR2 fie
                         to write, a WR chopped on the fly as BL8, kept across an MRS) of
                         tWTR, read to write, tWR and WRA to ACT; the refresh debt
                         armed by the first ACT after a DRAM reset and after ``rst_ni``, not
-                        by an initialisation; validation reasons; history freeze and record
+                        by an initialisation; validation reasons; history freeze and record;
+                        the set the history's trigger takes around a COMMIT (a fault,
+                        ``trig_i``, a SW_TRIGGER), worked by hand at PHASES 2
 rules: rule_<rule>      one case per rule family (30, the refresh debt armed by the first
                         ACT after a DRAM reset among them): L and L - 1 in every slot pair
                         and variant above, design = model every cycle
@@ -209,6 +211,15 @@ top: commit_fault...    a COMMIT clearing or setting RESERVED's enable with its 
 top: trtw_chopped...    MR0 on the fly, a RD with A12 low, a WR at RL + 2 + 2 - WL (none)
                         and one nCK sooner (TRTW, shortfall 1); A12 high and BC4 fixed
                         beside it, the WR in every slot after the RD
+top: commit_history...  the history takes ``trig_in_en`` and ``freeze_count`` from the set
+                        its trigger entry's commands were checked under: ``freeze_count``
+                        staged HIST_DEPTH / 2 -> 2 and back, a TCCD fault on the pins of
+                        each cycle from X - 3 to X + 3 (X the COMMIT's S1 cycle); ``trig_i``
+                        at the same offsets with ``trig_in_en`` staged 1 -> 0, 0 -> 1 and
+                        kept 1; a SW_TRIGGER with its S1 cycle X - 2, X - 1, X + 1 or
+                        X + 2; each run after a DRAM reset and REARM, RDs every tCCD until
+                        the ring freezes; state, valid count, trigger index, every entry
+                        and the HIST_FROZEN cycle
 top: trig_in_and_time   ``trig_i`` with ``trig_in_en`` off and on, time-base load and
                         atomic reads, SW_TRIGGER
 top: reset_in_operation rst_ni during legal traffic; registers after it; design = model
@@ -298,10 +309,10 @@ shows when it is fixed. None at the last run.
 Last run
 --------
 
-``pytest ddr3/tests``, two build jobs, on a shared, loaded machine, with the builds of earlier
-runs of the same sources in the build folder: 274 passed in 6.2 minutes (49 model; 58 refresh
-bench: 17 of its model part and 41 over its three builds; 114 rules bench over three builds;
-33 top bench over three builds; 20 cases of the top bench's further parameter sets), no known
+``pytest ddr3/tests``, two build jobs, on a shared, loaded machine, with the top bench's three
+builds of the same sources in the build folder: 309 passed in 8.1 minutes (69 model; 58 refresh
+bench: 17 of its model part and 41 over its three builds; 120 rules bench over three builds;
+42 top bench over three builds; 20 cases of the top bench's further parameter sets), no known
 failure. The refresh bench alone from an empty build folder: 58 passed in 2.4 minutes, its
 three builds included.
 ``trig_o`` followed every violation within 3 cycles (the top and refresh benches fail

@@ -969,3 +969,102 @@ def multi_rank_cases(phases: int, ranks: int, cfg: Config) -> list:
     s.at(START + cfg.t_rfc - 1, ACT, rank=1, bank=0)
     cases.append(Case("trfc_rank1", s, F["TRFC"], 1))
     return cases
+
+
+# ---------------------------------------------------------------------------------------------
+# The history's trigger around a COMMIT: which set its trig_in_en and freeze_count come from
+# ---------------------------------------------------------------------------------------------
+HIST_ACT = -32  # nCK of the ACT, from slot 0 of the trigger entry's pins cycle V
+HIST_PRE_RDS = 4  # RDs before V, every tCCD (the limit, no fault)
+
+
+@dataclass
+class HistSetCase:
+    """The trigger entry's commands on the pins of cycle V, and a COMMIT of `new` over `old`
+    (they differ in CFG_CTRL only) with its S1 cycle X. kind "fault": a RD in slot 0 of V
+    three nCK after the previous RD (TCCD, shortfall 1); "trig_i": a legal RD in slot 0 of V
+    and a trig_i pulse on V's pins; "sw": a legal RD in slot 0 of V and a SW_TRIGGER with its
+    S1 cycle V + 2, the E cycle whose entry is V's. `offset` is V - X ("fault", "trig_i") or
+    the SW_TRIGGER's S1 cycle minus X ("sw"). Before V: an ACT and HIST_PRE_RDS RDs (the last
+    one three nCK before V's in "fault"), `post` RDs after it, one every tCCD.
+
+    Intent, from the status chapter: V's commands are checked under the set active in their D
+    cycle V + 1, the old one exactly when V + 1 <= X (the COMMIT lands at the end of X); the
+    history takes trig_in_en and freeze_count from that set. `taken`: the history is
+    triggered; `freeze`: the count it uses; `pre`: entries before the trigger entry."""
+    name: str
+    kind: str
+    old: Config
+    new: Config
+    offset: int
+    post: int
+    taken: bool = False
+    freeze: int = 0
+    pre: int = HIST_PRE_RDS + 1
+
+    def __post_init__(self):
+        d_cycle_minus_x = self.offset + 1 if self.kind != "sw" else self.offset - 1
+        under = self.old if d_cycle_minus_x <= 0 else self.new
+        self.taken = self.kind != "trig_i" or bool(under.trig_in_en)
+        self.freeze = under.freeze_count
+
+    def commit_s1(self, v: int) -> int:
+        """X for the trigger entry's pins cycle v."""
+        return (v + 2 if self.kind == "sw" else v) - self.offset
+
+    def times(self) -> dict:
+        """nCK from slot 0 of V -> (cmd, addr) of every command, all to rank 0, bank 1."""
+        times = {HIST_ACT: (ACT, 0x77)}
+        for index in range(1, HIST_PRE_RDS + 1):
+            times[-4 * index] = (RD, 8 * index)
+        if self.kind == "fault":
+            times[-3] = times.pop(-4)
+        times[0] = (RD, 0x80)
+        for index in range(1, self.post + 1):
+            times[4 * index] = (RD, 0x80 + 8 * index)
+        return times
+
+    def pins(self, phases: int, ranks: int) -> dict:
+        """Cycle relative to V -> slots of the cycles from the ACT to the last RD, CKE high."""
+        all_ranks = (1 << ranks) - 1
+        idle = Slot(cke=all_ranks, cs_n=all_ranks)
+        times = self.times()
+        out = {}
+        for cycle in range(min(times) // phases, max(times) // phases + 1):
+            slots = []
+            for slot in range(phases):
+                entry = times.get(cycle * phases + slot)
+                slots.append(idle if entry is None else
+                             encode(entry[0], 1, all_ranks, ranks, bank=1, addr=entry[1]))
+            out[cycle] = slots
+        return out
+
+
+def hist_set_cases(hist_depth: int = 64) -> list:
+    """freeze_count staged HIST_DEPTH / 2 -> 2 and back around a TCCD fault in each pins cycle
+    from X - 3 to X + 3; trig_i pulses at the same offsets with trig_in_en staged 1 -> 0,
+    0 -> 1 and kept 1, each with the freeze count changed; a SW_TRIGGER with its S1 cycle two
+    and one cycle before and after X."""
+    big, small = hist_depth // 2, 2
+    dflt = default_config(hist_depth)
+
+    def ctrl(trig_in_en, freeze):
+        return dflt.copy(trig_in_en=trig_in_en, freeze_count=freeze)
+
+    post = big + 4
+    cases = []
+    for old, new in ((big, small), (small, big)):
+        for offset in range(-3, 4):
+            cases.append(HistSetCase(f"fault_freeze_{old}_to_{new}_pins_X{offset:+d}", "fault",
+                                     ctrl(1, old), ctrl(1, new), offset, post))
+    for old, new in (((1, big), (0, small)), ((0, big), (1, small)), ((1, big), (1, small)),
+                     ((1, small), (1, big))):
+        for offset in range(-3, 4):
+            cases.append(HistSetCase(f"trig_i_en_{old[0]}_to_{new[0]}_freeze_{old[1]}_to_"
+                                     f"{new[1]}_pins_X{offset:+d}", "trig_i", ctrl(*old),
+                                     ctrl(*new), offset, post))
+    for old, new in ((big, small), (small, big)):
+        for offset in (-2, -1, 1, 2):
+            cases.append(HistSetCase(f"sw_trigger_freeze_{old}_to_{new}_s1_X{offset:+d}", "sw",
+                                     ctrl(1, old), ctrl(1, new), offset, post))
+    return cases

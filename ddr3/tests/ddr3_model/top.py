@@ -3,6 +3,10 @@
 Cycle k is the k-th DFI clock after rst_ni is released (the release cycle is 0). Pins cycle N
 is checked in E cycle N + 2; trig_o and fault_o show E cycle E's outcome in E + 1. A register
 access handshaken in cycle R acts in S1 = R + 1 and a read is answered in R + 4.
+
+The history's trigger of E cycle N + 2 (an enabled fault, the tapped trig_i of pins cycle N, or
+a SW_TRIGGER whose S1 cycle is N + 2) takes trig_in_en and freeze_count from the set the
+commands of pins cycle N were checked under: the copy active in their D cycle N + 1.
 """
 
 from dataclasses import dataclass
@@ -193,7 +197,8 @@ class CheckerModel:
         self.written = 0
         self.post_left = 0
         self.trig_seq = None
-        self.pending_e = []  # per pins cycle: (decoded, enabled faults, violation, trig_i)
+        # per pins cycle: (decoded, enabled faults, violation, trig_i, set of the D cycle)
+        self.pending_e = []
         self.cfg_of_pins = []
         self.outputs = []  # per cycle: (trig_o, fault_o, irq_o) visible in that cycle
         self.responses = []
@@ -224,21 +229,26 @@ class CheckerModel:
             prev_slots, prev_reset_n, prev_trig = self.prev_pins
             decoded, raw, viols = self.rules.step(prev_slots, prev_reset_n, active_now)
             self.pending_e.append((self.cycle - 1, decoded, raw & active_now.fault_en,
-                                   first_violation(viols, active_now.fault_en), prev_trig))
+                                   first_violation(viols, active_now.fault_en), prev_trig,
+                                   active_now))
             self.pending_e = self.pending_e[-3:]
         self.prev_pins = (slots, reset_n, trig_i)
         fault_now = 0
         if e_item is not None:
-            decoded, enabled, viol, trig_tap = e_item
+            decoded, enabled, viol, trig_tap, checked_under = e_item
             fault_now = enabled
             self._status(enabled, viol, decoded, clear, sticky_clr)
-            trigger = bool(enabled) or bool(trig_tap and active_now.trig_in_en) or sw_trigger
+            # trig_in_en and freeze_count of the set this E cycle's commands were checked
+            # under (their D cycle's), also for a SW_TRIGGER in this S1 cycle.
+            trigger = bool(enabled) or bool(trig_tap and checked_under.trig_in_en) \
+                or sw_trigger
             marked = any(d.valid for d in decoded)
-            self._history(decoded, marked, trigger, rearm, active_now)
+            self._history(decoded, marked, trigger, rearm, checked_under)
         else:
+            # The first two cycles after rst_ni: no D cycle yet, the reset set active.
             self._status(0, None, None, clear, sticky_clr)
             self._history(None, False, sw_trigger, rearm, active_now)
-        self.last_e = e_item
+        self.last_e = None if e_item is None else e_item[:4]
         if fault_now:
             irq_events |= 1 << IRQ_FAULT
         # Outputs of the next cycle.
@@ -269,7 +279,7 @@ class CheckerModel:
                                  viol.shortfall, (self.time * self.phases + viol.slot)
                                  & ((1 << 64) - 1))
 
-    def _history(self, decoded, marked, trigger, rearm, active):
+    def _history(self, decoded, marked, trigger, rearm, trig_cfg):
         self._hist_irq = 0
         if rearm:
             self.hist_state = RECORDING
@@ -291,12 +301,12 @@ class CheckerModel:
             self.written += 1
         if self.hist_state == RECORDING and trigger:
             self.trig_seq = self.written - 1 if write else self.written
-            if active.freeze_count == 0:
+            if trig_cfg.freeze_count == 0:
                 self.hist_state = FROZEN
                 self._hist_irq = 1 << IRQ_HIST_FROZEN
             else:
                 self.hist_state = POST
-                self.post_left = active.freeze_count
+                self.post_left = trig_cfg.freeze_count
         elif self.hist_state == POST and write:
             self.post_left -= 1
             if self.post_left == 0:

@@ -10,8 +10,8 @@ from ddr3_model.defs import (ACT, BL_BC4, BL_BL8, BL_OTF, CMD_NAMES, F, MRS, PDE
                              mr2_opcode)
 from ddr3_model.legal_ctrl import LegalController
 from ddr3_model.rules import RulesModel, first_violation
-from ddr3_model.scenarios import (burst_cases, refresh_cases, rule_cases, state_cases,
-                                  trtw_chop_cases)
+from ddr3_model.scenarios import (burst_cases, hist_set_cases, refresh_cases, rule_cases,
+                                  state_cases, trtw_chop_cases)
 from ddr3_model import top as T
 from ddr3_model.top import Access, CheckerModel, validate
 
@@ -505,6 +505,82 @@ def test_fault_pin_rises_after_enabling_commit_hand():
         if model.step(idle, 1, 0, accesses.get(cycle))[1]:
             high.append(cycle + 1)
     assert high == list(range(land + 2, land + 7))
+
+
+HIST_V = 40  # pins cycle V of the trigger entry in the history-set cases below
+
+
+def _run_hist_set(phases, ranks, depth, case):
+    """The whole-checker model from reset, CKE high: the case's old CFG_CTRL committed and its
+    new one staged, then its pins with V = HIST_V, its COMMIT (S1 cycle X) and, for a "sw"
+    case, the SW_TRIGGER. Returns the model and the cycles in which trig_o is high."""
+    model = CheckerModel(phases, ranks, 16, depth)
+    all_ranks = (1 << ranks) - 1
+    idle = [Slot(cke=all_ranks, cs_n=all_ranks)] * phases
+    ctrl = T.CFG_STAGED + T.CFG_CTRL
+    accesses = {2: Access(True, ctrl, T.cfg_words(case.old)[T.CFG_CTRL]),
+                3: Access(True, T.REG_COMMAND, T.CMD_COMMIT),
+                4: Access(True, ctrl, T.cfg_words(case.new)[T.CFG_CTRL]),
+                case.commit_s1(HIST_V): Access(True, T.REG_COMMAND, T.CMD_COMMIT)}
+    if case.kind == "sw":
+        accesses[HIST_V + 2] = Access(True, T.REG_COMMAND, T.CMD_SW_TRIGGER)
+    pins = case.pins(phases, ranks)
+    trig_high = []
+    for cycle in range(HIST_V + max(pins) + 6):
+        trig = int(case.kind == "trig_i" and cycle == HIST_V)
+        if model.step(pins.get(cycle - HIST_V, idle), 1, trig, accesses.get(cycle))[0]:
+            trig_high.append(cycle + 1)
+    return model, trig_high
+
+
+@pytest.mark.parametrize("phases,ranks,depth", [(1, 2, 16), (2, 1, 64), (4, 1, 64)])
+def test_history_set_of_the_trigger_entry(phases, ranks, depth):
+    # The commands of pins cycle V are checked under the set active in their D cycle V + 1;
+    # the history takes trig_in_en and freeze_count from that set for a fault, for the tapped
+    # trig_i of V (taken in E cycle V + 2, like a command) and for a SW_TRIGGER whose S1
+    # cycle V + 2 has V's entry. The COMMIT lands at the end of X: V + 1 is under the old set
+    # exactly when V <= X - 1.
+    for case in hist_set_cases(depth):
+        model, trig_high = _run_hist_set(phases, ranks, depth, case)
+        assert model.commit_state == T.C_LANDED and model.land_count == 2, case.name
+        assert model.active == case.new, case.name
+        if case.taken:
+            assert model.hist_state == T.FROZEN, case.name
+            assert model.hist_valid() == case.pre + 1 + case.freeze, case.name
+            assert model.hist_trig_index() == case.pre, case.name
+        else:
+            assert model.hist_state == T.RECORDING and model.trig_seq is None, case.name
+            assert model.hist_valid() == min(depth, case.pre + 1 + case.post), case.name
+        if case.kind == "fault":
+            rec = model.record
+            assert (rec.code, rec.cmd, rec.slot, rec.shortfall, rec.time) == \
+                (F["TCCD"], RD, 0, 1, (HIST_V + 2) * phases), case.name
+        assert sum(model.counts) == int(case.kind == "fault"), case.name
+        assert trig_high == ([] if case.kind == "trig_i" else [HIST_V + 3]), case.name
+
+
+def test_history_set_of_the_trigger_entry_hand():
+    # PHASES 2, HIST_DEPTH 64: an ACT and four RDs before the trigger entry, so the frozen
+    # ring holds 5 + 1 + freeze_count entries. freeze_count staged 32 -> 2: a TCCD fault on
+    # the pins of X - 1 (D cycle X, old set) freezes with 38 entries, on X with 8; the other
+    # way round 8 and 38. trig_in_en staged 1 -> 0: trig_i on X - 1 is taken (freeze 32),
+    # on X not; 0 -> 1 the other way round. A SW_TRIGGER in X + 1 has the entry of pins
+    # X - 1 (old set), in X + 2 that of X (new set).
+    got = {}
+    for case in hist_set_cases(64):
+        model, _ = _run_hist_set(2, 1, 64, case)
+        got[case.name] = (model.hist_state, model.hist_valid(), model.hist_trig_index())
+    frozen, recording = T.FROZEN, T.RECORDING
+    assert [got[f"fault_freeze_32_to_2_pins_X{o:+d}"] for o in (-2, -1, 0, 1)] == \
+        [(frozen, 38, 5), (frozen, 38, 5), (frozen, 8, 5), (frozen, 8, 5)]
+    assert [got[f"fault_freeze_2_to_32_pins_X{o:+d}"] for o in (-1, 0)] == \
+        [(frozen, 8, 5), (frozen, 38, 5)]
+    assert [got[f"trig_i_en_1_to_0_freeze_32_to_2_pins_X{o:+d}"] for o in (-1, 0)] == \
+        [(frozen, 38, 5), (recording, 42, 42)]
+    assert [got[f"trig_i_en_0_to_1_freeze_32_to_2_pins_X{o:+d}"] for o in (-1, 0)] == \
+        [(recording, 42, 42), (frozen, 8, 5)]
+    assert [got[f"sw_trigger_freeze_32_to_2_s1_X{o:+d}"] for o in (-1, 1, 2)] == \
+        [(frozen, 38, 5), (frozen, 38, 5), (frozen, 8, 5)]
 
 
 def test_reset_in_operation_shows_no_cke_edge():

@@ -11,8 +11,8 @@ from ddr3_model.decode import Slot, encode
 from ddr3_model.defs import F, FAULT_NAMES, MRS, NUM_FAULTS, RSVD, WR, default_config
 from ddr3_model.legal_ctrl import LegalController
 from ddr3_model.scenarios import (COVER_BURST, COVER_REFRESH, burst_cases, burst_cover_bins,
-                                  refresh_cases, refresh_cover_bins, rule_cases, state_cases,
-                                  trtw_chop_cases)
+                                  hist_set_cases, refresh_cases, refresh_cover_bins, rule_cases,
+                                  state_cases, trtw_chop_cases)
 from ddr3_model import top as T
 from ddr3_top_env import CASE_COVER, Mismatch, TopEnv, export_coverage, sample_slot_pair
 
@@ -627,6 +627,81 @@ async def trtw_chopped_on_the_fly(dut):
     if failures:
         raise Mismatch(f"{len(failures)} of {len(cases)} cases: " + "; ".join(failures))
     env.check("trtw_chopped_on_the_fly")
+
+
+async def read_many(env: TopEnv, addrs) -> list:
+    """Reads of `addrs` one per cycle; the design's (rdata, err) of each, compared."""
+    tags = [env._queue(False, addr) for addr in addrs]
+    while not all(tag in env.read_results for tag in tags):
+        await env.cycle()
+    return [env.read_results.pop(tag) for tag in tags]
+
+
+@cocotb.test()
+async def commit_history_set_boundary(dut):
+    """The history's trig_in_en and freeze_count come from the set its trigger entry's
+    commands were checked under (their D cycle's). freeze_count staged HIST_DEPTH / 2 -> 2 and
+    back, a TCCD fault (one RD three nCK after the previous) on the pins of each cycle from
+    X - 3 to X + 3, X the COMMIT's S1 cycle; trig_i pulses at the same offsets with trig_in_en
+    staged 1 -> 0, 0 -> 1 and kept 1; a SW_TRIGGER with its S1 cycle two and one cycle before
+    and after X. Each run starts with a DRAM reset and REARM, then legal RDs every tCCD until
+    the ring freezes; the history state, valid count, trigger index and every entry read
+    back, irq_o (HIST_FROZEN alone enabled: the freeze cycle) and trig_o compared every
+    cycle."""
+    env = await start(dut)
+    # irq_o shows the cycle in which the ring freezes.
+    await env.write(T.REG_IRQ_ENABLE, 1 << T.IRQ_HIST_FROZEN)
+    idle = [Slot(cke=env.all_ranks, cs_n=env.all_ranks)] * env.phases
+    ctrl = T.CFG_STAGED + T.CFG_CTRL
+    cases = hist_set_cases(env.depth)
+    failures = []
+    for case in cases:
+        await env.cycle([Slot(cke=0, cs_n=env.all_ranks)] * env.phases, 0, 0)
+        await env.idle(8)
+        await env.write(ctrl, T.cfg_words(case.old)[T.CFG_CTRL])
+        await env.write(T.REG_COMMAND, T.CMD_COMMIT)
+        await env.write(ctrl, T.cfg_words(case.new)[T.CFG_CTRL])
+        await env.write(T.REG_COMMAND, T.CMD_CLEAR)
+        await env.write(T.REG_COMMAND, T.CMD_REARM)
+        pins = case.pins(env.phases, env.ranks)
+        v = env.model.cycle + 2 - min(pins)
+        commit_s1 = case.commit_s1(v)
+        sw_s1 = v + 2 if case.kind == "sw" else None
+        while env.model.cycle <= v + max(pins) + 4:
+            cycle = env.model.cycle
+            if cycle == commit_s1 - 1:
+                env._queue(True, T.REG_COMMAND, T.CMD_COMMIT)
+            if sw_s1 is not None and cycle == sw_s1 - 1:
+                env._queue(True, T.REG_COMMAND, T.CMD_SW_TRIGGER)
+            await env.cycle(pins.get(cycle - v, idle), 1,
+                            int(case.kind == "trig_i" and cycle == v))
+        (status, _), (valid, _), (trig, _), _, _ = await read_many(
+            env, [T.REG_STATUS, T.REG_HIST_VALID, T.REG_HIST_TRIG, T.REG_COMMIT_STATUS,
+                  T.CFG_ACTIVE + T.CFG_CTRL])
+        if env.model.hist_state == T.FROZEN:
+            await read_many(env, [env.model.base + index * env.model.words + word
+                                  for index in range(env.model.hist_valid())
+                                  for word in range(env.model.words)])
+        # HIST_FROZEN cleared within the run, so that a run's outcome stays its own.
+        await env.write(T.REG_IRQ_PENDING, 0x1F)
+        model = env.model
+        got = (status & 3, (trig >> 31) & 1, valid, trig & 0xFFFF)
+        if case.taken:
+            want = (T.FROZEN, 1, case.pre + 1 + case.freeze, case.pre)
+        else:
+            held = min(env.depth, case.pre + 1 + case.post)
+            want = (T.RECORDING, 0, held, held)
+        model_got = (model.hist_state, int(model.trig_seq is not None), model.hist_valid(),
+                     model.hist_trig_index())
+        if got != want or model_got != want or env.errors:
+            failures.append(f"{case.name}: history state, trigger placed, valid, trigger index "
+                            f"{got}, expected {want} (model {model_got}; {len(env.errors)} "
+                            f"mismatches with the model"
+                            f"{', first: ' + env.errors[0] if env.errors else ''})")
+            env.errors = []
+    if failures:
+        raise Mismatch(f"{len(failures)} of {len(cases)} runs: " + "; ".join(failures))
+    env.check("commit_history_set_boundary")
 
 
 @cocotb.test()

@@ -15,7 +15,7 @@ CASES = ["identification", "rule_violations", "legal_traffic_and_history",
          "history_freeze_and_errors", "commit_validation_and_under_traffic", "commit_boundary",
          "trig_in_and_time_base", "reset_in_operation", "reset_in_operation_no_alarm",
          "perturbed_traffic", "commit_fault_enable_boundary", "trtw_chopped_on_the_fly",
-         "cover_points"]
+         "commit_history_set_boundary", "cover_points"]
 # Cases that fail against the specification: (build, case) -> reason.
 KNOWN_FAILURES = {}
 SEED = 7

@@ -127,26 +127,34 @@ module axi4_hist
   // -------------------------------------------------------------------------------------------
   // E/W registers: the entry and its triggers reach the ring in W, with the status bank
   // -------------------------------------------------------------------------------------------
-  logic              wr_w_q;
-  logic              fault_w_q;
-  logic              ext_w_q;
-  logic              sw_w_q;
-  logic [EntryW-1:0] entry_w_q;
-  logic              ring_trig;
+  localparam axi4_cfg_t CfgReset = axi4_cfg_default(HIST_DEPTH);
 
+  logic                wr_w_q;
+  logic                fault_w_q;
+  logic                ext_w_q;
+  logic                sw_w_q;
+  logic [AX_EVT_W-1:0] freeze_w_q;
+  logic [  EntryW-1:0] entry_w_q;
+  logic                ring_trig;
+
+  // The freeze count travels with the triggers: the ring acts in W on the count of the E
+  // cycle that decided the trigger, so a COMMIT landing at the end of that E cycle does not
+  // reach it. Reset to the reset configuration's count, the active copy's value in reset.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_w_q    <= 1'b0;
-      fault_w_q <= 1'b0;
-      ext_w_q   <= 1'b0;
-      sw_w_q    <= 1'b0;
+      wr_w_q     <= 1'b0;
+      fault_w_q  <= 1'b0;
+      ext_w_q    <= 1'b0;
+      sw_w_q     <= 1'b0;
+      freeze_w_q <= CfgReset.freeze_count;
     end else begin
-      wr_w_q    <= wr_e;
-      fault_w_q <= fault_e_i;
-      ext_w_q   <= tap_trig_i && trig_in_en_i;
+      wr_w_q     <= wr_e;
+      fault_w_q  <= fault_e_i;
+      ext_w_q    <= tap_trig_i && trig_in_en_i;
       // The software trigger's S1 cycle is its trigger cycle, as an E cycle is for a fault:
       // it reaches the ring with that cycle's entry.
-      sw_w_q    <= sw_trig_i;
+      sw_w_q     <= sw_trig_i;
+      freeze_w_q <= freeze_count_i;
     end
   end
 
@@ -166,7 +174,7 @@ module axi4_hist
       .wr_i          (wr_w_q),
       .entry_i       (entry_w_q),
       .trig_i        (ring_trig),
-      .freeze_count_i(freeze_count_i),
+      .freeze_count_i(freeze_w_q),
       .rearm_i       (rearm_i),
       .rd_req_i      (rd_req_i),
       .rd_index_i    (rd_index_i),
@@ -202,6 +210,9 @@ module axi4_hist
   assert property (sw_trig_i |=> ring_trig);
   a_ring_trig_cause :
   assert property (ring_trig |-> $past(fault_e_i || (tap_trig_i && trig_in_en_i) || sw_trig_i));
+  // The ring freezes after the count of the trigger's E cycle, whichever source fired.
+  a_freeze_of_trig_cycle :
+  assert property (ring_trig |-> freeze_w_q == $past(freeze_count_i));
   // verilator lint_on SYNCASYNCNET
 `endif
 

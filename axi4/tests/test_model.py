@@ -7,7 +7,7 @@ from axi4_model import rules
 from axi4_model.block import Access, Block
 from axi4_model.checker import idle_pins
 from axi4_model.defs import CODE, FIXED, INCR, WRAP, Params
-from axi4_model.scenarios import AWp, Bp, Rp, ARp, Wp, all_cases, ax, cyc
+from axi4_model.scenarios import AWp, Bp, Rp, ARp, Wp, all_cases, ax, commit_runs, cyc
 from axi4_model.traffic import LegalBus, transfer_lanes
 
 BUILDS = [Params(), Params(DATA_W=32), Params(DATA_W=128), Params(ID_W=8)]
@@ -192,6 +192,70 @@ def test_history_freeze_after_count():
     assert trig[2] & (1 << 2) and trig[2] & (1 << 6)
     assert ring.valid - 1 - ring.trig_index == 3
     assert block.irq_pending & (1 << D.IRQ_HIST_FROZEN)
+
+
+def run_commit(params, run):
+    """A CommitRun on the model: a watched reset under the old set, CFG_CTRL staged, then the
+    run's pins with the COMMIT and SW_TRIGGER handshakes in their cycles."""
+    block = Block(params)
+    block.active = block.staged = run.old
+    block.step(idle_pins(0))
+    block.step(idle_pins(0), Access(True, D.CFG_STAGED + D.CFG_CTRL,
+                                    D.cfg_words(run.new)[D.CFG_CTRL]))
+    block.step(idle_pins())
+    for index, pins in enumerate(run.cycles):
+        access = None
+        if index == run.commit_at:
+            access = Access(True, D.REG_COMMAND, D.CMD_COMMIT)
+        elif index == run.sw_at:
+            access = Access(True, D.REG_COMMAND, D.CMD_SW_TRIGGER)
+        block.step(pins, access)
+    return block
+
+
+def _commit_params():
+    for depth in (16, 64):
+        for run in commit_runs(depth):
+            yield pytest.param(depth, run, id=f"h{depth}-{run.name}")
+
+
+@pytest.mark.parametrize("depth,run", list(_commit_params()))
+def test_history_freeze_count_of_trigger_cycle(depth, run):
+    """The trigger's E cycle is under the set active in it; freeze_count of that set follows."""
+    block = run_commit(Params(HIST_DEPTH=depth), run)
+    ring = block.ring
+    assert block.active == run.new and block.land_count == 1
+    assert (ring.state == D.HIST_FROZEN, ring.trig_placed) == (run.placed, run.placed)
+    assert (ring.valid, ring.trig_index) == (run.valid, run.trig_index)
+    if run.placed:
+        flags = ring.entry(ring.trig_index)[2]
+        if run.sw_at is None:
+            assert flags & (1 << 6 | 1 << 7)  # the fault or the tapped trig_i of the entry
+        assert block.irq_pending & (1 << D.IRQ_HIST_FROZEN)
+
+
+def test_history_freeze_count_reported_case():
+    """Hand-worked: freeze_count staged 8 -> 2 at HIST_DEPTH 16; the COMMIT accepted in the
+    cycle of a reserved AR burst on the pins (the AR's E cycle is the COMMIT's S1 cycle), 20
+    legal ARs: the trigger entry and 8 more. A cycle earlier: the same."""
+    params = Params(HIST_DEPTH=16)
+    for lead in (0, 1):
+        block = Block(params)
+        block.active = block.staged = block.active.with_(freeze_count=8)
+        block.step(idle_pins(0))
+        block.step(idle_pins(), Access(True, D.CFG_STAGED + D.CFG_CTRL, 2 << 16 | 1))
+        block.step(idle_pins())
+        commit = Access(True, D.REG_COMMAND, D.CMD_COMMIT)
+        if lead:
+            block.step(cyc(ARp(ax(2, 0x100, 0, 2, 3))))
+            block.step(idle_pins(), commit)
+        else:
+            block.step(cyc(ARp(ax(2, 0x100, 0, 2, 3))), commit)
+        for k in range(20):
+            block.step(cyc(ARp(ax(1, 0x40 * k))))
+        run_cycles(block, [idle_pins()] * 4)
+        assert block.active.freeze_count == 2
+        assert block.ring.state == D.HIST_FROZEN and block.ring.valid == 9
 
 
 def test_history_entry_fields():

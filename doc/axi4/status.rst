@@ -86,9 +86,10 @@ word   content
 Trigger of the ring: an E cycle with an enabled fault, the tapped ``trig_i`` when
 ``trig_in_en`` (in its E cycle), or SW_TRIGGER (its S1 cycle, which is then the trigger
 cycle: the trigger entry is that cycle's entry, as for a fault). ``freeze_count`` more entries
-are written, then the ring is FROZEN (interrupt HIST_FROZEN). Reads of the window while
-RECORDING or POST return ``err`` (``RD_HIST_RUNNING``), of an entry at or beyond the valid
-count ``err`` (``RD_HIST_RANGE``). REARM empties the ring and records again.
+are written, the count of the trigger's E cycle (the set that cycle was checked under), then
+the ring is FROZEN (interrupt HIST_FROZEN). Reads of the window while RECORDING or POST
+return ``err`` (``RD_HIST_RUNNING``), of an entry at or beyond the valid count ``err``
+(``RD_HIST_RANGE``). REARM empties the ring and records again.
 
 Configuration (``axi4_cfg``)
 ----------------------------

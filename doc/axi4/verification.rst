@@ -93,6 +93,9 @@ trig / status timing              ``trig_o`` in N+2, ``fault_o`` and sticky bits
 disabled, limits, lowest code     a disabled code is ignored; a limit lowered during a wait fires
                                   once in the first cycle under it; the record takes the lowest code
 history                           freeze after ``freeze_count`` entries, trigger entry, entry fields
+trigger cycle's freeze count      the runs of ``commit_freeze_count_boundary`` at depths 16 and 64:
+                                    frozen or not, valid count and trigger index as hand-worked; 8 to
+                                    2 with the COMMIT accepted beside a reserved AR burst: 9 entries
 register port                     read latency, unmapped and running-history errors, error count
 commit validation                 reasons 1 and 3 rejected (old set kept), then a landing
 legal traffic (x 4 builds)        30,000 cycles of random legal traffic: no fault, no capacity
@@ -178,6 +181,12 @@ commit_validation                   every reject reason, a landing, limits lower
                                     and during an outstanding read, a disabled code
 trig_in_and_time_base               ``trig_i`` with and without ``trig_in_en``, SW_TRIGGER, time
                                     load and atomic reads
+commit_freeze_count_boundary     S  ``freeze_count`` 8 to 2 and 2 to 8 by a COMMIT whose S1 cycle is
+                                    3 cycles before to 3 after the trigger's E cycle (a reserved AR
+                                    burst; a tapped ``trig_i`` with ``trig_in_en`` changed too), and
+                                    beside a SW_TRIGGER, 1 to 3 cycles either side; legal entries
+                                    after it: state, valid count, write position, trigger index and
+                                    the frozen ring read back (also at the further parameter builds)
 hist_trig_unplaced                  REG_HIST_TRIG with no trigger since the re-arm
 reset_in_operation               S  ``rst_ni`` during traffic (with ARESETn), ARESETn alone
 cover_points                        every cover point below was hit

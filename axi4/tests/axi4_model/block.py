@@ -48,6 +48,7 @@ class EW:
     sw_trig: bool = False
     time: int = 0
     fault_en: int = 0  # the E cycle's enables: the W stage works under the E cycle's set
+    freeze_count: int = 0  # the E cycle's count: a trigger of this cycle freezes after it
 
 
 class Ring:
@@ -203,7 +204,7 @@ class Block:
             self.checker.sync()  # at the end of the S1 cycle's E cycle
         enabled = res.vector() & self.active.fault_en
         new_ew = EW(res=res, enabled=enabled, time=now, sw_trig=(cmd == D.CMD_SW_TRIGGER),
-                    fault_en=self.active.fault_en)
+                    fault_en=self.active.fault_en, freeze_count=self.active.freeze_count)
         new_ew.ring_trig = bool(enabled) or bool(self.tap["trig"] and self.active.trig_in_en) \
             or new_ew.sw_trig
         if any(res.hs) or enabled:
@@ -250,8 +251,9 @@ class Block:
             self.unplaced = min(COUNT_MAX, self.unplaced + ew.res.unplaced)
         fault_pin = int(bool(self.sticky & ew.fault_en))
 
+        # The ring acts one cycle after the trigger's E cycle, with that cycle's count.
         frozen = self.ring.cycle(ew.entry is not None, ew.entry, ew.ring_trig,
-                                 cmd == D.CMD_REARM, self.active.freeze_count)
+                                 cmd == D.CMD_REARM, ew.freeze_count)
 
         # Configuration shadow, at the end of the S1 cycle
         irq_events = 0

@@ -370,3 +370,93 @@ def all_cases(params, depth):
         case.cycles = ([cyc(aresetn=0)] * 2 + [cyc()] * 2 + case.cycles
                        + [cyc() for _ in range(3)])
     return cases
+
+
+# -- a COMMIT of a new freeze count next to the ring's trigger ----------------------------------
+@dataclass
+class CommitRun:
+    """Pins from a re-armed ring under `old`, with CFG_CTRL staged to the word of `new`: the
+    COMMIT's register handshake in cycle `commit_at` (its S1 cycle one later), a SW_TRIGGER's
+    in cycle `sw_at`. The ring's state, valid count and trigger index are hand-worked from the
+    History and Configuration sections of the status chapter."""
+    name: str
+    old: Config
+    new: Config
+    cycles: list
+    commit_at: int
+    sw_at: int = None
+    placed: bool = True
+    valid: int = 0
+    trig_index: int = 0
+
+
+# Entries before the trigger entry; legal entries after it (more than any freeze count used).
+COMMIT_LEAD = 6
+COMMIT_TAIL = 20
+# COMMIT S1 cycle minus the trigger's E cycle.
+COMMIT_OFFSETS = range(-3, 4)
+
+
+def _pair(k):
+    """One legal handshake per cycle: a single-beat read of ID 1, then its R beat."""
+    return cyc(ARp(ax(1, 0x40 * (k // 2 % 32)))) if k % 2 == 0 else cyc(Rp(1))
+
+
+def _frozen_ring(depth, trig_seq, count):
+    """(valid, trigger index) of a ring frozen `count` entries after entry `trig_seq`."""
+    total = trig_seq + 1 + count
+    valid = min(total, depth)
+    return valid, trig_seq - (total - valid)
+
+
+def commit_runs(depth: int) -> list:
+    """The COMMIT's S1 cycle from three cycles before to three after the trigger's E cycle.
+    The trigger's E cycle is under the set active in it: the old set when the S1 cycle is that
+    E cycle or later, the new set when it is earlier; freeze_count of that set follows."""
+    base = default_config(depth).with_(trig_in_en=1)
+    runs = []
+    lead = [_pair(k) for k in range(COMMIT_LEAD)]
+    tail = [_pair(k) for k in range(COMMIT_TAIL)] + [cyc()] * 4
+    triggers = (
+        # kind, the trigger's pins (an entry of their own), the cycle after them, and two sets
+        # (freeze_count, trig_in_en), each committed over the other
+        ("fault", cyc(ARp(ax(0, 0x100, 0, 2, 3))), cyc(Rp(0)),
+         ((8, 1), (2, 1))),
+        ("trig_in", cyc(ARp(ax(1, 0x300)), trig=1), cyc(Rp(1)),
+         ((8, 1), (2, 0))),
+    )
+    for kind, trigger, follower, ((count_a, en_a), (count_b, en_b)) in triggers:
+        for old_set, new_set in (((count_a, en_a), (count_b, en_b)),
+                                 ((count_b, en_b), (count_a, en_a))):
+            old = base.with_(freeze_count=old_set[0], trig_in_en=old_set[1])
+            new = base.with_(freeze_count=new_set[0], trig_in_en=new_set[1])
+            for offset in COMMIT_OFFSETS:
+                # the trigger's pins in cycle COMMIT_LEAD, its E cycle one later
+                cycles = lead + [trigger, follower] + tail
+                under = old if offset >= 0 else new
+                taken = kind == "fault" or under.trig_in_en
+                if taken:
+                    valid, index = _frozen_ring(depth, COMMIT_LEAD, under.freeze_count)
+                else:
+                    valid = min(COMMIT_LEAD + 2 + COMMIT_TAIL, depth)
+                    index = valid
+                name = (f"{kind}_{old.trig_in_en}x{old.freeze_count}_to_"
+                        f"{new.trig_in_en}x{new.freeze_count}_s1{offset:+d}")
+                runs.append(CommitRun(name, old, new, cycles, COMMIT_LEAD + offset,
+                                      placed=bool(taken), valid=valid, trig_index=index))
+    # SW_TRIGGER next to the COMMIT, a handshake (an entry) in every cycle: the trigger entry
+    # is the one of the SW_TRIGGER's S1 cycle, under the old set when that cycle is the
+    # COMMIT's S1 cycle or earlier.
+    commit_at = 4
+    for old_count, new_count in ((8, 2), (2, 8)):
+        old = base.with_(freeze_count=old_count)
+        new = base.with_(freeze_count=new_count)
+        for offset in (-3, -2, -1, 1, 2, 3):
+            sw_at = commit_at + offset
+            count = old_count if offset < 0 else new_count
+            valid, index = _frozen_ring(depth, sw_at, count)
+            cycles = [_pair(k) for k in range(COMMIT_TAIL + 4)] + [cyc()] * 4
+            runs.append(CommitRun(f"sw_trigger_{old_count}_to_{new_count}_sw{offset:+d}",
+                                  old, new, cycles, commit_at, sw_at=sw_at, valid=valid,
+                                  trig_index=index))
+    return runs

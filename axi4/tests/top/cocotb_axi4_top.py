@@ -11,7 +11,7 @@ from cocotb.clock import Clock
 
 from axi4_model import defs as D
 from axi4_model.checker import idle_pins
-from axi4_model.scenarios import ARp, AWp, Bp, Rp, Wp, all_cases, ax, cyc
+from axi4_model.scenarios import ARp, AWp, Bp, Rp, Wp, all_cases, ax, commit_runs, cyc
 from axi4_model.traffic import LegalBus
 from axi4_top_env import Mismatch, TopEnv, export_coverage
 
@@ -476,6 +476,52 @@ async def trig_in_and_time_base(dut):
     await run_cycles(env, [cyc(Bp(2))] + [idle_pins()] * 4)
     await env.read_many([D.REG_FV_TIME, D.REG_FV_TIME_HI, D.REG_FV_INFO])
     env.check("trig_in_and_time_base")
+
+
+@cocotb.test()
+async def commit_freeze_count_boundary(dut):
+    """freeze_count (and trig_in_en) changed by a COMMIT whose S1 cycle falls from three cycles
+    before to three after the trigger's E cycle (a reserved AR burst, a tapped trig_i, or a
+    SW_TRIGGER next to the COMMIT), then legal traffic: the ring freezes freeze_count entries
+    after the trigger entry with the count of the set its E cycle was under; state, valid
+    count, write position, trigger index and the frozen entries read back."""
+    env = await start(dut)
+    failing = []
+    for run in commit_runs(env.p.HIST_DEPTH):
+        errors = len(env.errors)
+        await run_cycles(env, [idle_pins(0)] * 2 + [idle_pins()] * 2)
+        await fresh(env, run.old)
+        await env.write(D.CFG_STAGED + D.CFG_CTRL, D.cfg_words(run.new)[D.CFG_CTRL])
+        for index, pins in enumerate(run.cycles):
+            for at, cmd in ((run.commit_at, D.CMD_COMMIT), (run.sw_at, D.CMD_SW_TRIGGER)):
+                if index == at:
+                    if env.queue:
+                        raise Mismatch(f"{run.name}: register queue busy in cycle {index}")
+                    env.queue_access(True, D.REG_COMMAND, cmd)
+            await env.cycle(pins)
+        await env.idle(4)
+        await env.read_many([D.REG_STATUS, D.REG_HIST_VALID, D.REG_HIST_WPTR, D.REG_HIST_TRIG,
+                             D.REG_COMMIT_STATUS, D.CFG_ACTIVE + D.CFG_CTRL])
+        ring = env.model.ring
+        frozen = ring.state == D.HIST_FROZEN
+        # The hand-worked expectation of the run (the design's reads are compared with the
+        # model cycle by cycle; this checks the model against the run).
+        if (frozen, ring.trig_placed, ring.valid, ring.trig_index) != (
+                run.placed, run.placed, run.valid, run.trig_index):
+            raise Mismatch(f"{run.name}: model ring frozen {frozen}, placed {ring.trig_placed}, "
+                           f"{ring.valid} entries, trigger {ring.trig_index}")
+        if frozen:
+            await read_ring(env)
+        else:
+            await env.read_many([env.p.hist_base])  # still recording: refused
+        if len(env.errors) > errors:
+            failing.append(run.name)
+    await run_cycles(env, [idle_pins(0)] * 2 + [idle_pins()] * 2)
+    await fresh(env)
+    if failing:
+        raise Mismatch(f"commit_freeze_count_boundary: {len(env.errors)} mismatches in runs "
+                       f"{failing}, first: {env.errors[0]}")
+    env.check("commit_freeze_count_boundary")
 
 
 @cocotb.test()

@@ -23,10 +23,11 @@ FULL = ["identification", "rules", "capacity_limits", "legal_traffic", "perturbe
         "perturbed_traffic_w_handshake", "perturbed_traffic_stable_bid",
         "register_traffic", "register_traffic_no_sw_trigger", "sw_trigger_entry",
         "saturation_limits", "history_freeze_and_readout", "register_errors", "commit_validation",
-        "trig_in_and_time_base", "hist_trig_unplaced", "reset_in_operation", "cover_points"]
+        "trig_in_and_time_base", "commit_freeze_count_boundary", "hist_trig_unplaced",
+        "reset_in_operation", "cover_points"]
 SHORT = ["identification", "rules", "capacity_limits", "legal_traffic", "perturbed_traffic",
          "perturbed_traffic_w_handshake", "perturbed_traffic_stable_bid",
-         "history_freeze_and_readout", "reset_in_operation"]
+         "history_freeze_and_readout", "commit_freeze_count_boundary", "reset_in_operation"]
 CASES = {"d64i4": FULL, "d32i4": SHORT, "d128i4": SHORT, "d64i8": SHORT}
 # Cases that fail against the specification: (build, case) -> reason.
 KNOWN_FAILURES = {}
@@ -101,8 +102,9 @@ PARAM_BUILDS = {
     "d256i1": (256, 1, 0, 1, 1, 1, 64),
     "d1024i8": (1024, 8, 32, 16, 16, 8, 64),
 }
-PARAM_CASES = ["identification", "rules", "history_freeze_and_readout", "reset_in_operation",
-               "param_legal_run", "param_perturbed_run", "param_capacity_run"]
+PARAM_CASES = ["identification", "rules", "history_freeze_and_readout",
+               "commit_freeze_count_boundary", "reset_in_operation", "param_legal_run",
+               "param_perturbed_run", "param_capacity_run"]
 # The directed cases and the history case name IDs up to 9, which the model takes unmasked:
 # they run at ID_W 4 and up.
 WIDE_ID_CASES = {"rules", "history_freeze_and_readout"}

@@ -99,20 +99,20 @@ The top bench prints these as `[make test] top bench, <case>: ...` lines and fai
 
 | target | required | measured | by |
 |---|---|---|---|
-| rules | every injected violation of every rule caught at limit - 1 nCK in every slot pair, none at the limit; no fault on long legal traffic | 302 cases pass: 65 of the model, 120 in the rules bench at (PHASES, RANKS, ROW_W) = (1, 1, 16), (2, 2, 14), (4, 1, 16), 39 in the top bench at PHASES 2, 1 and 4, 20 at the parameter builds, 58 in the refresh bench; every timing rule at limit - 1 nCK (one fault, its record and shortfall) and at the limit (none), in every slot pair, within one DFI cycle where the limit is short enough and across cycles (at the top level under sets the COMMIT accepts); legal-controller traffic with every rule at its boundary raises no fault; a RD chopped on the fly before a WR at the standard's READ-to-WRITE spacing and one nCK short; a COMMIT that clears or sets an enable, its S1 cycle from three cycles before to three after the violation, counted under the set of the violation's D cycle | `make test` (`ddr3/tests`) |
+| rules | every injected violation of every rule caught at limit - 1 nCK in every slot pair, none at the limit; no fault on long legal traffic | 309 cases pass: 69 of the model, 120 in the rules bench at (PHASES, RANKS, ROW_W) = (1, 1, 16), (2, 2, 14), (4, 1, 16), 42 in the top bench at PHASES 2, 1 and 4, 20 at the parameter builds, 58 in the refresh bench; every timing rule at limit - 1 nCK (one fault, its record and shortfall) and at the limit (none), in every slot pair, within one DFI cycle where the limit is short enough and across cycles (at the top level under sets the COMMIT accepts); legal-controller traffic with every rule at its boundary raises no fault; a RD chopped on the fly before a WR at the standard's READ-to-WRITE spacing and one nCK short; a COMMIT that clears or sets an enable, its S1 cycle from three cycles before to three after the violation, counted under the set of the violation's D cycle; a COMMIT that changes `freeze_count` or `trig_in_en`, a fault or `trig_i` on the pins of each cycle from three before to three after its S1 cycle and a SW_TRIGGER beside it, the history frozen after the count of the set that checked the trigger cycle's commands | `make test` (`ddr3/tests`) |
 | refresh debt | a ninth postponed refresh is REFRESH_OWED at the exact nCK; 8 postponed or pulled in is no fault; the debt holds through self-refresh | 8 postponed then caught up: no fault; the ninth postponed with the tREFI tick in every slot at PHASES 2 and 4: a REF in the tick's slot or earlier gives none, one nCK later the fault in the tick's slot with its record; once per step from 8 to 9; debt over gaps each shorter than 9 x tREFI; 8 pulled in then a fault at tick 17; debt carried across self-refresh; a COMMIT of tREFI inside an interval; 120 random schedules per PHASES against a separate count in the model; COMMIT validation: every limit at the standard's floor and one below, each relation at its boundary both ways, every CL/CWL pair | `make test` (`ddr3/tests/refresh`) |
 | parameter range | RANKS 1 to 4, PHASES 1, 2 and 4, HIST_DEPTH up to 256 (the history on the macros) | builds p2r3 (PHASES 2, RANKS 3, ROW_W 13, depth 256 on four `fakeram7_64x256`), p4r4 (4, 4, 16, 128 on two), p1r4 (1, 4, 15, 256 on one `fakeram_256x128`): legal run with the full frozen ring read back, perturbed run, the directed timing cases on the highest rank; a start without reset from time 0 at p2r1 and p2r3 | `make test` (top bench) |
 | `trig_o` | within 3 DFI cycles of the violating command's cycle | 3 cycles on every violation | `make test` (top bench) |
-| clock | 500 MHz on ASAP7 | before placement (ideal clock, no wires): 34,430 standard cells and one `fakeram7_64x256`, worst setup slack +725.2 ps, the time base's incrementer the worst register path; worst hold -42.8 ps (the reset's removal check, unbuffered before placement) | `make synth-ddr3` |
+| clock | 500 MHz on ASAP7 | before placement (ideal clock, no wires): 34,770 standard cells and one `fakeram7_64x256`, worst setup slack +741.8 ps, the time base's incrementer the worst register path; worst hold -42.8 ps (the reset's removal check, unbuffered before placement) | `make synth-ddr3` |
 
 ### axi4_checker
 
 | target | required | measured | by |
 |---|---|---|---|
-| rules | every rule's injected violation caught, none on its nearest legal case; no fault on long legal random traffic | 1,516 cases pass: 575 of the model; the top bench at (DATA_W, ID_W) = (64, 4), (32, 4), (128, 4), (64, 8) and the parameter builds d64u8 (USER_W 8, MAX_WR and MAX_RD 32, HIST_DEPTH 256 on four macros), d256i1 (DATA_W 256, ID_W 1, MAX_WR, MAX_RD and EARLY_W 1) and d1024i8 (DATA_W 1024, ID_W 8, USER_W 32): each rule's directed violation with its record and its nearest legal case, legal runs with the trackers full and the frozen ring read back, perturbed runs, the capacity events, a start without reset; 58 in the reset bench | `make test` (`axi4/tests`) |
+| rules | every rule's injected violation caught, none on its nearest legal case; no fault on long legal random traffic | 1,604 cases pass: 656 of the model; the top bench at (DATA_W, ID_W) = (64, 4), (32, 4), (128, 4), (64, 8) and the parameter builds d64u8 (USER_W 8, MAX_WR and MAX_RD 32, HIST_DEPTH 256 on four macros), d256i1 (DATA_W 256, ID_W 1, MAX_WR, MAX_RD and EARLY_W 1) and d1024i8 (DATA_W 1024, ID_W 8, USER_W 32): each rule's directed violation with its record and its nearest legal case, legal runs with the trackers full and the frozen ring read back, perturbed runs, the capacity events, a start without reset, a COMMIT that changes `freeze_count` or `trig_in_en` with its S1 cycle from three cycles before to three after a trigger's E cycle (the ring frozen after the count of that E cycle); 58 in the reset bench | `make test` (`axi4/tests`) |
 | own reset | a reset of the checker alone during traffic raises no false alarm; checking back after ARESETn or SYNC | the checker's reset at five points of random traffic per build with beats in flight and VALIDs waiting across it: no fault, the unplaced count as the model's; an orphan B, an R with no read and a missing WLAST caught after ARESETn and after SYNC; UNSTABLE, VALID_DROP and address rules from the first cycle; VALID_RESET in the first cycle | `make test` (`axi4/tests/reset`) |
 | `trig_o` | within 2 cycles of the violating handshake | 2 cycles on every violation | `make test` (top bench) |
-| clock | 500 MHz on ASAP7 | before placement (ideal clock, no wires): 40,189 standard cells and one `fakeram7_64x256`, worst setup slack +849 ps, the time base's incrementer the worst register path; worst hold -42.8 ps (the reset's removal check, unbuffered before placement) | `make synth-axi4` |
+| clock | 500 MHz on ASAP7 | before placement (ideal clock, no wires): 40,585 standard cells and one `fakeram7_64x256`, worst setup slack +887.0 ps, the time base's incrementer the worst register path; worst hold -42.8 ps (the reset's removal check, unbuffered before placement) | `make synth-axi4` |
 
 ### xtrig_matrix
 
@@ -133,10 +133,10 @@ builds: the defaults (4 ports, ports 2 and 3 asynchronous), PORTS 2 with CHANNEL
 
 | target | required | measured | by |
 |---|---|---|---|
-| lossless | every input record back, bit for bit, from the oldest sync point to the stop | 93,183 records decoded from the ring read over the slave and compared, on the worst case (every field changing every cycle), long runs, runs at saturation, deltas at the short-form limit, a trigger inside a run, a wrap that cuts a token, random streams at 10, 50 and 100 % activity, reset in operation; three builds (1,024-word ring on four macros, 32 words in flops, a 123-bit record on 256-bit words) | `make test` (`tcomp/tests`) |
+| lossless | every input record back, bit for bit, from the oldest sync point to the stop | 93,221 records decoded from the ring read over the slave and compared, on the worst case (every field changing every cycle), long runs, runs at saturation, deltas at the short-form limit, a trigger inside a run, a wrap that cuts a token, random streams at 10, 50 and 100 % activity, reset in operation, a DISARM in the first granted cycle after reset and after it; three builds (1,024-word ring on four macros, 32 words in flops, a 123-bit record on 256-bit words) | `make test` (`tcomp/tests`) |
 | compression | at least 4:1 records per word at 10 % activity, 1.5:1 at 50 % | 26.30:1 at 10 % (49,155 records in 1,869 words), 5.40:1 at 50 %, 3.00:1 at 100 %; the stream statistics are in `doc/tcomp/verification.rst` | `make test` (top bench) |
 | one word per cycle | the worst case never needs more than one word per cycle; the packer never overflows | bound of 184 staged bits at the default record (proof in `doc/tcomp/format.rst`); model peak 167 on the worst stream; proved unbounded on the packer | `make formal` (`formal-tcomp`), `make test` |
-| clock | 500 MHz on ASAP7 | before placement (ideal clock, no wires): 23,115 standard cells and four `fakeram_256x128`, worst setup slack +814.9 ps (the time base's incrementer), worst hold -42.8 ps (the reset's removal check, unbuffered before placement) | `make synth-tcomp` |
+| clock | 500 MHz on ASAP7 | before placement (ideal clock, no wires): 23,223 standard cells and four `fakeram_256x128`, worst setup slack +939.7 ps (from the slave's S1 address flop, through the command decode, into the encoder's stream position), worst hold -42.8 ps (the reset's removal check, unbuffered before placement) | `make synth-tcomp` |
 
 ### snap_chain
 
@@ -145,9 +145,9 @@ builds: the defaults (4 ports, ports 2 and 3 asynchronous), PORTS 2 with CHANNEL
 | capture | every selected segment captures the same cycle at the specified latency, bit-exact | capture of `data_i` of cycle T + 17 for `trig_i` in T at the defaults (CAP_LAT = SEGMENTS + 1), T + 6 and T + 7 at the 5- and 6-segment builds; every snapshot read over the slave equal to the model's capture | `make test` (`snap/tests`) |
 | dump length | total selected bits / CHAIN_W plus the stages, no bubbles | B + SEGMENTS + 2 cycles (B beats, headers included): 210 at the defaults, 402 / 786 / 1,554 at 4 / 2 / 1 lanes, one value per select mask, each equal to the formula; trigger to done 2 x SEGMENTS + B + 6 = 230 | `make test` |
 | chain integrity | a chain built wrongly reported broken at the right position | a segment missing, two swapped, one resized (within and beyond its record length): CHAIN_BROKEN at the first wrong segment, the dump marked BAD; the chain-length test finds 4, 5, 5 and 6 segments on the wrong chains | `make test` (top bench) |
-| clock | 500 MHz on ASAP7 at 16 x 64 bits, CHAIN_W 8 | before placement (ideal clock, no wires): 25,064 standard cells and one `fakeram_256x128`, worst setup slack +765.8 ps (the time base's incrementer); worst hold -42.8 ps (the reset's removal check, unbuffered), before clock tree and hold repair | `make synth-snap` |
+| clock | 500 MHz on ASAP7 at 16 x 64 bits, CHAIN_W 8 | before placement (ideal clock, no wires): 25,096 standard cells and one `fakeram_256x128`, worst setup slack +659.2 ps (the time base's incrementer); worst hold -42.8 ps (the reset's removal check, unbuffered), before clock tree and hold repair | `make synth-snap` |
 
-86 cases at four builds (16 x 64 bits at CHAIN_W 8, 5 mixed segments at CHAIN_W 1, 6 at
+90 cases at four builds (16 x 64 bits at CHAIN_W 8, 5 mixed segments at CHAIN_W 1, 6 at
 CHAIN_W 32, and the controller bench at two more), 3 of them known failures (below).
 
 ### System bench
@@ -202,7 +202,7 @@ CHAIN_W 32, and the controller bench at two more), 3 of them known failures (bel
 | DDR3: a start without reset from time 0 runs at two builds, one seed, 40 cycles | the shortest case that shows the assertions hold off until the first reset |
 | DDR3: READ to WRITE is timed from the latest RD only, so a BL8 RD followed within tCCD by a chopped RD (itself a TCCD fault) can hide a TRTW violation of the BL8 RD by up to 2 nCK | only the latest event of a class keeps its burst term; a missed violation, never a false one |
 | DDR3: random legal traffic spaces a chopped RD and the next WR by the BL8 term, except in the rules bench's `legal_traffic_chopped_reads`, which reaches the short limit 1 to 2 times per build | the directed cases check that limit and one below it in every slot pair |
-| DDR3: `trig_in_en` gates the tapped `trig_i` with the configuration active in its E cycle, while a cycle's commands are gated by their D cycle's set: a COMMIT that changes it acts one cycle earlier for `trig_i` than for commands | the specification does not fix that cycle; it moves the history freeze by one cycle at most |
+| DDR3: the history's set across a COMMIT is simulated with a command in every trigger cycle; a `trig_i` or SW_TRIGGER in a cycle with no command on the pins is not run across a COMMIT | the specification's rule names the set that checks the trigger cycle's commands, which is that cycle's D-cycle copy with or without a command; test-time budget |
 | DDR3: no coverage, formal, mutants or layout run; `make synth-ddr3` at the default parameters only | the block's sign-off comes with its release |
 | AXI4: after a capacity event or an unbalanced write (a missing WLAST, data with no address) the write side stops checking until a write-quiet point, which continuous write traffic may never reach; only the WR_LOST status bit shows it | the data-order queue and the per-ID counts of untracked writes are not built yet |
 | AXI4: a per-ID count of untracked reads that reaches 15 leaves that ID unchecked until the next ARESETn | capacity bound of the read tracker; never a false alarm |
@@ -244,6 +244,7 @@ CHAIN_W 32, and the controller bench at two more), 3 of them known failures (bel
 | snap_chain: `ctl_o` leaves each segment through a 5-bit decrement, and no pipeline stage can be added between distant segments (an extra stage shifts the capture and reads as a chain-length error) | no path crosses more than one segment; long wires are the integrator's placement |
 | snap_chain: a select pass runs only at a COMMIT that changes the mask: the same mask cannot be sent again (after a select watchdog, say) without committing another one first | no re-select command |
 | snap_chain: a landing COMMIT, a REARM or a chain-test start takes its idle cycle from every trigger source, so a `trig_i` or software trigger in that one cycle is counted as missed | so that a held `trig_i` or a periodic timer can never lock the configuration |
+| snap_chain: that a trigger in a landing cycle takes its sources from the copy before the landing (its `trig_in_en` and `periodic_en`) is specified but not simulated across a COMMIT that changes either; the landing cases keep both unchanged | the landing cases pin the fault gate's cycle; the sources are gated in the deciding cycle by construction |
 | snap_chain: CHAIN_W is a power of two from 1 to 32 and SEGMENTS at most 32; the lanes in use are a configuration field checked at COMMIT | the select mask fits one word; the shifter takes powers of two |
 | snap_chain: not simulated: 32 segments, snapshot memories above 1,024 words, CHAIN_W 2 and 16 at the top, more than one extra segment, slow return paths at the top level; counter saturation tested for TRIG_FULL only | test-time budget; `make elab` builds ten sets |
 | snap_chain: no coverage, formal, mutants or layout run | the block's sign-off comes with its release |

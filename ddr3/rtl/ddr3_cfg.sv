@@ -32,15 +32,7 @@ module ddr3_cfg
     $fatal(1, "ddr3_cfg: HIST_DEPTH must be 2 to 65536 for the 16-bit freeze count");
   end
 
-  // The package default with the freeze point in the middle of this instance's ring.
-  function automatic ddr3_cfg_t cfg_reset();
-    ddr3_cfg_t cfg;
-    cfg = ddr3_cfg_default();
-    cfg.freeze_count = 16'(HIST_DEPTH / 2);
-    return cfg;
-  endfunction
-
-  localparam ddr3_cfg_t CfgReset = cfg_reset();
+  localparam ddr3_cfg_t CfgReset = ddr3_cfg_reset(HIST_DEPTH);
   localparam logic [15:0] FreezeMax = 16'(HIST_DEPTH - 1);
 
   // Write recovery values MR0 can encode.

@@ -328,6 +328,14 @@ package ddr3_pkg;
     return cfg;
   endfunction
 
+  // Reset value of an instance: the default with the freeze point in the middle of its ring.
+  function automatic ddr3_cfg_t ddr3_cfg_reset(int unsigned hist_depth);
+    ddr3_cfg_t cfg;
+    cfg = ddr3_cfg_default();
+    cfg.freeze_count = 16'(hist_depth / 2);
+    return cfg;
+  endfunction
+
   // ---------------------------------------------------------------------------------------------
   // Violation record of one E cycle: the first enabled violation (lowest slot, then lowest
   // rank, then lowest code). The status unit adds the time.

@@ -152,7 +152,7 @@ module ddr3_timing_checker
   // rules' limits and enables: the external trigger travels with the commands of its T cycle,
   // gated by trig_in_en of their D cycle, and the freeze count of an E cycle is that of its
   // commands' D cycle, whichever source triggers the ring in that E cycle.
-  localparam logic [15:0] FreezeReset = 16'(HIST_DEPTH / 2);
+  localparam ddr3_cfg_t CfgReset = ddr3_cfg_reset(HIST_DEPTH);
 
   logic        ext_trig_e_q;
   logic [15:0] freeze_count_e_q;
@@ -160,7 +160,7 @@ module ddr3_timing_checker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ext_trig_e_q     <= 1'b0;
-      freeze_count_e_q <= FreezeReset;
+      freeze_count_e_q <= CfgReset.freeze_count;
     end else begin
       ext_trig_e_q     <= tap_trig && cfg_active.trig_in_en;
       freeze_count_e_q <= cfg_active.freeze_count;
